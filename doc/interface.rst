@@ -1,0 +1,643 @@
+Shangrao-RSP interface specification
+====================================
+
+Shangrao-RSP turns four streams of radar samples into a point cloud in DRAM. It runs on one clock (``clk_i``) with one active-low asynchronous reset (``rst_ni``). Samples arrive on ``NUM_RX/4`` AXI4-Stream ports, are transformed in range and written to a cube slot in DRAM, transformed in Doppler in place, searched by CFAR, and each detection becomes one or two records in a ring. Software controls the block over APB4 and is told about finished frames by ``irq_o``.
+
+This document is written so that a bit-true model and a testbench can be built from it without the RTL. Build parameters are those of the package ``sgr_pkg`` (default build in brackets): ``NUM_RX`` (16), ``NUM_TX`` (12), ``NUM_VCH = NUM_TX * NUM_RX`` (192), ``RANGE_MAX`` (1024), ``LOOPS_MAX`` (256), ``LIST_DEPTH`` (4096). Tested builds use ``NUM_RX`` of 4, 8 and 16, ``RANGE_MAX`` of 256, 512 and 1024 and ``LIST_DEPTH`` of 64 and 4096.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - use
+   * - ``clk_i``
+     - 1
+     - in
+     - core clock, 360 MHz target
+   * - ``rst_ni``
+     - 1
+     - in
+     - asynchronous reset, active low, released through a two-flop synchronizer
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``, ``s_axis_tlast_i``
+     - ``NUM_RX/4`` each
+     - in, out, in
+     - one bit per sample port
+   * - ``s_axis_tdata_i``
+     - ``NUM_RX/4`` x 128
+     - in
+     - four complex samples per beat
+   * - ``s_axis_tuser_i``
+     - ``NUM_RX/4`` x 6
+     - in
+     - frame start, chirp start, transmit slot
+   * - ``m_axi_aw*``
+     - id 5, addr 40, len 8, size 3, burst 2, cache 4, prot 3
+     - out (``awready`` in)
+     - write address channel
+   * - ``m_axi_w*``
+     - data 256, strb 32, last 1
+     - out (``wready`` in)
+     - write data channel
+   * - ``m_axi_b*``
+     - id 5, resp 2
+     - in (``bready`` out)
+     - write response channel
+   * - ``m_axi_ar*``
+     - id 5, addr 40, len 8, size 3, burst 2, cache 4, prot 3
+     - out (``arready`` in)
+     - read address channel
+   * - ``m_axi_r*``
+     - id 5, data 256, resp 2, last 1
+     - in (``rready`` out)
+     - read data channel
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - 1 each
+     - in
+     - APB4 control
+   * - ``paddr_i``
+     - 16
+     - in
+     - byte address, bits [1:0] ignored
+   * - ``pwdata_i``, ``prdata_o``
+     - 32 each
+     - in, out
+     - APB4 data
+   * - ``pstrb_i``, ``pprot_i``
+     - 4, 3
+     - in
+     - ``pstrb_i`` must be ``4'hF`` on writes; ``pprot_i`` is ignored
+   * - ``pready_o``, ``pslverr_o``
+     - 1 each
+     - out
+     - APB4 response
+   * - ``irq_o``
+     - 1
+     - out
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+
+Samples and conventions
+-----------------------
+
+A sample is a complex value with 16-bit two's complement I and Q. In every bus beat, memory word and table entry, I is in the low half and Q in the high half of a 32-bit word. Byte order in DRAM is little endian, so the sample at byte address ``a`` has I in bytes ``a`` and ``a+1`` and Q in bytes ``a+2`` and ``a+3``.
+
+The following operations are used throughout. All arithmetic is on exact integers before the operation named.
+
+- ``round(x, s)`` for ``s >= 1`` is convergent rounding (round half to even) of ``x / 2^s``: ``(x + 2^(s-1) - 1 + ((x >> s) & 1)) >> s`` with arithmetic shifts. ``round(x, 0) = x``.
+- ``sat16(x)`` clips ``x`` to [-32768, 32767]. A clip sets the overflow flag of the stage that did it.
+- ``cmul(a, b, s)`` of two complex values is ``(sat16(round(a.i*b.i - a.q*b.q, s)), sat16(round(a.i*b.q + a.q*b.i, s)))``.
+- ``bitrev(p, n)`` reverses the low ``n`` bits of ``p``.
+
+Sample streams
+--------------
+
+Each port carries four receive channels. Beat ``k`` of a chirp on port ``p`` holds sample ``k`` of receive channels ``4p`` to ``4p+3``, channel ``4p+j`` in ``tdata[32j+31:32j]``. ``s_axis_tready_o`` is high whenever the block is out of reset, because the transceivers cannot be throttled. It is low while the block is in reset and during the two cycles of the reset synchronizer.
+
+.. list-table:: TUSER and TLAST
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``tuser[0]``
+     - first beat of a frame; implies ``tuser[1]``
+   * - ``tuser[1]``
+     - first beat of a chirp
+   * - ``tuser[5:2]``
+     - transmit slot of the chirp, read on its first beat, 0 to ``NUM_TX-1``
+   * - ``tlast``
+     - last beat of a chirp, expected on beat ``N-1``
+
+A frame is ``L * NUM_TX`` chirps of ``N`` beats per port, where ``N`` and ``L`` come from the profile latched at the frame start. Chirp ``c`` of a frame is loop ``c / NUM_TX`` and must carry transmit slot ``c mod NUM_TX``. The four ports are one stream of chirps. Chirp ``c`` is complete when every port has closed its chirp ``c``, and it is then processed as one unit of ``NUM_RX`` channels.
+
+Framing on each port follows these rules:
+
+- A chirp is open from its chirp start until it closes. It closes normally on its ``N``-th beat, whether or not that beat has ``tlast``.
+- ``tlast`` before beat ``N-1`` closes the chirp as short. The missing samples are zero and the frame is flagged ``chirp_short``.
+- A chirp start on a port whose chirp is still open closes the open chirp as short first.
+- An open chirp that has had no beat for ``chirp_timeout`` cycles (profile field, 0 disables the timer) closes as short.
+- Beats after a chirp has closed and before the next chirp start are dropped, counted in ``DROPPED_BEATS`` and flag the frame ``chirp_long``.
+- A transmit slot other than the expected one on any port writes the whole chirp (all channels) as zeros at the expected chirp index and flags ``slot_error``.
+- Chirp starts on a port after it has delivered all ``L * NUM_TX`` chirps of a frame, and before its next frame start, are dropped with their beats, counted in ``EXCESS_CHIRPS`` and flag the last frame ``excess_chirps``.
+
+The first frame-start beat on any port, while no frame is open, asks the frame sequencer for a frame. The request is answered in the same cycle with a slot and a frame number, or refused (see frame sequencing). A refused frame is dropped: every beat of it on every port is discarded until the next frame start. A frame-start beat on a port that has started but not finished the current frame aborts the open frame and then asks for a new one. A frame-start beat on a port that has finished the current frame, while other ports are still in it, starts that port's part of the next frame.
+
+The chirp buffer holds two chirps, one half each, with one bank per port. Chirp ``c`` is written to half ``c mod 2`` (counted across frames). A half is released when the repair unit has read the whole chirp out of it. A chirp start into a half that has not been released is an overflow: the open frame is aborted. The tolerated skew between ports is therefore ``2T - A - F`` cycles, with ``T`` the chirp period, ``A`` the ``N`` cycles of sampling and ``F = N * NUM_RX / 2`` the read time. At the full profile (``N = 512``, 20 us chirps at 360 MHz) that is 14,400 - 512 - 4,096 cycles when ports deliver one beat per cycle. Transceivers at 40 Msps deliver a beat every 9 cycles, so ``A`` is 4,608 and the skew limit 5,696 cycles.
+
+Any full-scale I or Q value (-32768 or 32767) counts one ADC saturation for its channel. The counts of the last received frame are readable in ``ADC_SAT[x]``, and their total goes into the frame header.
+
+Profile and frame sequencing
+----------------------------
+
+Software writes the profile into a staging set of registers and then writes ``CTRL.COMMIT``, which copies the whole set into the committed profile in one cycle. A frame request latches the committed profile into the frame context of the slot it takes. A commit in the same cycle as a frame request gives that frame the previous committed set. Every unit reads the context of its frame's slot, so a profile change never reaches a frame in flight.
+
+The DRAM regions are held in registers outside the profile (see register map). They can be written only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and a write at any other time is refused with ``PSLVERR``.
+
+A frame request is granted when all of the following hold, and is refused otherwise:
+
+- ``CTRL.ENABLE`` is 1;
+- a cube slot is FREE (slot 0 is taken first when both are FREE);
+- the committed profile is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3;
+- the regions are valid: every base 4 KiB aligned, ``CUBE_SIZE`` and ``POWER_SIZE`` multiples of 4 KiB, ``RING_SIZE`` a multiple of 32 bytes with ``RING_SIZE >= 32 + 2 * LIST_DEPTH * 16``, ``N * L * NUM_VCH * 4 <= CUBE_SIZE``, ``N * L * 4 <= POWER_SIZE``, and no two of the five regions (cube 0, cube 1, power 0, power 1, ring, each from its base over its size) overlapping.
+
+A refused frame is counted in ``FRAMES_DROPPED``, sets ``IRQ_STATUS.FRAME_DROPPED`` and the reason bit in ``ERR_STATUS``, and takes no slot and no frame number. A granted frame gets the next frame number (the first frame after reset is 0, 16 bits, wrapping) and its slot goes from FREE to FRONT.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - transition
+     - when
+   * - FREE to FRONT
+     - a frame request is granted
+   * - FRONT to BACK
+     - the B response of the frame's last cube write has returned
+   * - FRONT to FREE
+     - the frame was aborted and every cube write of it that was issued has its B response
+   * - BACK to FREE
+     - the frame is Doppler-complete, the angle engine has received the data of its last snapshot read, and its header write has its B response
+
+Frames enter the back end in the order of their numbers. The Doppler engine takes the oldest BACK frame it has not processed. It may start frame n+1 while the angle engine and the point-cloud writer still work on frame n.
+
+An aborted frame (early frame start, chirp buffer overflow) gets no header. ``FRAMES_ABORTED`` counts it and ``IRQ_STATUS.FRAME_DROPPED`` is set. Every chirp carries its frame number from the chirp buffer to the cube writer, and the cube writer discards every sample of an aborted frame, including chirps still in the repair unit or the FFT when the abort happened. No sample of an aborted frame reaches DRAM after the abort, and no sample of it ever lands in another frame's cube.
+
+``CTRL.ENABLE`` is the halt control. With ``ENABLE`` at 0 new frames are refused, frames in flight finish, and ``STATUS.IDLE`` rises when both slots are FREE, the ingress has no open frame and no AXI transaction is outstanding. ``rst_ni`` may be asserted while traffic is in flight only if the AXI slave path (interconnect and memory controller) is reset with the block. Otherwise software must clear ``ENABLE`` and wait for ``IDLE`` first, because a reset leaves a half-written burst and outstanding responses in the slave that the block, after reset, cannot tell from new ones.
+
+DRAM layout
+-----------
+
+Cube slot ``s`` starts at ``CUBE_BASE[s]``. It holds ``N`` planes, one per range bin. With ``P = L * NUM_VCH * 4`` bytes, plane ``r`` starts at ``CUBE_BASE[s] + r * P``.
+
+- After the cube writer, the sample of chirp ``c`` and receive channel ``x`` in plane ``r`` is at ``(c * NUM_RX + x) * 4`` inside the plane. With ``c = l * NUM_TX + m`` and virtual channel ``v = m * NUM_RX + x``, that is ``(l * NUM_VCH + v) * 4``, so the plane is ``[loop][virtual channel]``.
+- After the Doppler engine, the same place holds Doppler bin ``d`` instead of loop ``l``, in natural FFT order (bin ``d`` is velocity index ``d`` for ``d < L/2`` and ``d - L`` otherwise).
+
+The power map of slot ``s`` starts at ``POWER_BASE[s]`` and holds one 32-bit word per cell, cell ``(r, d)`` at ``POWER_BASE[s] + (r * L + d) * 4``.
+
+The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame puts a 32-byte header followed by its 16-byte records, one after another, into the ring. Any header or record that passes the end of the ring continues at ``RING_BASE``.
+
+.. list-table:: Frame header (little-endian 32-bit words)
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - frame number
+   * - 1
+     - number of records that follow
+   * - 2
+     - detections kept in the list (at most ``LIST_DEPTH``)
+   * - 3
+     - detections dropped beyond ``LIST_DEPTH``
+   * - 4
+     - error flags of the frame (layout as ``ERR_STATUS[10:0]``)
+   * - 5
+     - ``n_log2`` in [3:0], ``l_log2`` in [7:4]
+   * - 6
+     - total ADC saturation count of the frame, saturating at ``2^32 - 1``
+   * - 7
+     - ``0x48535253``
+
+.. list-table:: Record (little-endian 32-bit words)
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - range bin in [9:0], Doppler bin in [23:16], peak index in [24] (0 first, 1 second), flags in [31:25]
+   * - 1
+     - azimuth in [15:0], elevation in [31:16], signed, in 1/256 of an FFT bin
+   * - 2
+     - SNR in [15:0] (unsigned, log2 in 1/16 steps), zero in [31:16]
+   * - 3
+     - cell power
+
+Record flags: bit 25 is set on the first record of a detection that has a second record, and bit 26 is set when the angle calculation of the detection saturated.
+
+Ring pointers
+~~~~~~~~~~~~~
+
+``RING_WR_PTR`` and ``RING_RD_PTR`` are byte offsets in bits [30:0] with a wrap bit in bit 31 that toggles each time an offset passes the ring end. The ring is empty when the two are equal and full when the offsets are equal and the wrap bits differ. The block owns the bytes from ``RING_WR_PTR`` up to ``RING_RD_PTR`` (modulo the ring), software owns the rest.
+
+The writer reserves the header of a frame when its first record or its end arrives, writes the records in order, and writes the header last. It never writes a byte that is not free, so it stalls (``STATUS.RING_FULL``) until software moves ``RING_RD_PTR``. A frame of ``2 * LIST_DEPTH`` records and a header always fits in an empty ring because of the minimum ring size, so an exactly full ring is no deadlock. ``RING_WR_PTR`` moves past the whole frame, and ``IRQ_STATUS.FRAME_DONE`` is set, only after the header's B response. Software reads frames from ``RING_RD_PTR`` to ``RING_WR_PTR`` and then writes ``RING_RD_PTR``.
+
+AXI4 master
+-----------
+
+The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs.
+
+- Every burst is INCR (``AxBURST = 1``), full width (``AxSIZE = 5``), 1 to 16 beats, with ``AxCACHE = 4'b0011`` and ``AxPROT = 0``, and no burst crosses a 4 KiB boundary. The memory port splits a longer or crossing request into several bursts.
+- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers. W data of a burst is never sent before its AW. Up to 16 write bursts are outstanding.
+- Reads use ARIDs 0 to 31 as tags. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
+- The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.
+- A SLVERR or DECERR response is counted in ``AXI_ERR_COUNT``, its client, direction and burst address are logged in ``AXI_ERR_INFO`` and ``AXI_ERR_ADDR``, and the frame is flagged ``axi_error``. The data of an erroring read are used as returned.
+- Ownership of DRAM changes hands only on B responses, never through AXI ordering. The Doppler engine reads a cube slot only after its last cube write's B response, the angle engine reads plane ``r`` only after the watermark count of its slot exceeds ``r`` (the watermark count is the number of leading planes, from plane 0, whose write-back and power row have all their B responses, and the frame is Doppler-complete when it reaches ``N``), and a slot is reused only after its last snapshot data has returned.
+
+.. list-table:: Traffic per client
+   :header-rows: 1
+
+   * - client
+     - direction
+     - bursts
+   * - cube writer
+     - write, ID 0
+     - 8 beats (256 bytes) per range bin and tile, at ``CUBE_BASE[s] + r * P + t * 256`` for tile ``t`` of ``64 / NUM_RX`` chirps
+   * - Doppler write-back
+     - write, ID 1
+     - 16-beat bursts over the contiguous plane; power rows of ``L * 4`` bytes
+   * - point-cloud writer
+     - write, ID 2
+     - records and headers, partial strobes
+   * - Doppler plane fill
+     - read
+     - 16-beat bursts over the contiguous plane
+   * - angle snapshot gather
+     - read
+     - ``NUM_VCH * 4`` bytes at ``CUBE_BASE[s] + r * P + d * NUM_VCH * 4``
+
+Signal processing
+-----------------
+
+Every value below is an exact integer. Where a step can clip, the clip sets the overflow flag named with it, and the flag goes into the frame's error flags.
+
+DC removal and window
+~~~~~~~~~~~~~~~~~~~~~
+
+For each chirp and channel the ingress sums the ``N`` samples, I and Q separately, after zero fill of a short chirp. The DC estimate is ``dc = round(sum, n_log2)``, per component. Each sample ``x[n]`` becomes ``y[n] = sat16(x[n] - dc)``, per component, and then ``z[n] = sat16(round(y[n] * w[n], 15))`` per component, with ``w[n]`` the 16-bit unsigned range window coefficient (32768 is a gain of one) from the bank the profile selects. Clips here set ``range_overflow``.
+
+Interference repair is not built yet. Its profile fields are stored and have no effect, so the samples pass unchanged between DC removal and window.
+
+FFT
+~~~
+
+All three transforms (range, Doppler, angle) use the same radix-2^2 decimation-in-frequency algorithm on 16-bit complex data, with a scaling bit per butterfly stage. Twiddles come from one table of 1024 entries, ``W[t] = (floor(16384 * cos(2 pi t / 1024) + 0.5), floor(-16384 * sin(2 pi t / 1024) + 0.5))``, so 16384 is one. The algorithm, for ``2^nlog2`` points and scaling bits ``scale[0..nlog2-1]``, in Python:
+
+.. code-block:: python
+
+   def bfly(a, b, s):          # returns (a + b, a - b), each round(., s) then sat16
+       ...
+
+   def fft(x, nlog2, scale):
+       n = 1 << nlog2
+       stage, m = 0, n
+       while m >= 4:
+           q = m // 4
+           for base in range(0, n, m):
+               for i in range(m // 2):                                  # BF2I
+                   j = base + i
+                   x[j], x[j + m // 2] = bfly(x[j], x[j + m // 2], scale[stage])
+               for h in (0, 1):                                         # BF2II
+                   for i in range(q):
+                       j = base + h * (m // 2) + i
+                       b = x[j + q] if h == 0 else (x[j + q].q, -x[j + q].i)   # times -j
+                       x[j], x[j + q] = bfly(x[j], b, scale[stage + 1])
+               if m > 4:                                                # twiddles
+                   for k in range(4):
+                       e = (0, 2, 1, 3)[k]
+                       for i in range(q):
+                           x[base + k * q + i] = cmul(x[base + k * q + i], W[i * e * (1024 // m)], 14)
+           stage, m = stage + 2, m // 4
+       if m == 2:                                                       # trailing radix-2
+           for base in range(0, n, 2):
+               x[base], x[base + 1] = bfly(x[base], x[base + 1], scale[stage])
+       return x                     # x[p] holds bin bitrev(p, nlog2)
+
+``bfly`` computes the sum and difference exactly, rounds each component by one bit when its scaling bit is 1, and then saturates to 16 bits. The ``-j`` product is exact. Quarter ``k`` of a block is multiplied by the twiddle exponent ``i * e`` with ``e`` = 0, 2, 1, 3 for quarters 0 to 3. A clip in a butterfly or a twiddle product sets the transform's overflow flag.
+
+Range FFT
+~~~~~~~~~
+
+Each channel's ``z[0..N-1]`` is transformed with ``fft(z, n_log2, range_scale)``, bit ``i`` of ``range_scale`` being stage ``i``. Bin ``k`` (natural order) of chirp ``c`` and receive channel ``x`` is written to the cube at plane ``k``. Clips set ``range_overflow``.
+
+Doppler and power
+~~~~~~~~~~~~~~~~~
+
+For plane ``r`` and virtual channel ``v``, ``u[l] = sat16(round(cube[r][l][v] * wd[l], 15))`` per component with ``wd`` the 16-bit unsigned Doppler window from the selected bank, and ``U = fft(u, l_log2, doppler_scale)``. Bin ``d`` of ``U`` replaces loop ``d`` of the plane. Clips set ``doppler_overflow``. TDM-MIMO phase correction is not built yet: ``tdm_en`` and ``tdm_step`` are stored and have no effect.
+
+The power of cell ``(r, d)`` is ``min((sum over v of U_v[d].i^2 + U_v[d].q^2) >> power_shift, 2^32 - 1)``, with the sum exact.
+
+CFAR
+~~~~
+
+For cell ``(r, d)`` of power ``p`` the Doppler test forms the sums of ``cfar_td`` training cells on each side beyond ``cfar_gd`` guard cells, wrapping around the row:
+``SL = sum over i = 1..cfar_td of P[r][(d - cfar_gd - i) mod L]`` and ``SR = sum over i = 1..cfar_td of P[r][(d + cfar_gd + i) mod L]``.
+In CA mode ``S = SL + SR``. The threshold is ``T = (cfar_alpha_d * S) >> 8`` and the test passes when ``p > T``. The noise estimate carried by the detection is ``min(T, 2^32 - 1)``. GO and SO modes, the ordered-statistic range test and the local-peak test are not built yet: ``cfar_mode`` must be CA, and ``cfar_range_en`` and ``cfar_peak_en`` are stored and have no effect. With ``cfar_doppler_en`` at 0 every cell passes and the noise estimate is 0.
+
+A cell is a detection when every enabled test passes. Detections leave CFAR in range-then-Doppler order (``r`` ascending, then ``d`` ascending). The detection list keeps the first ``LIST_DEPTH`` detections of each frame and counts the rest.
+
+Angle
+~~~~~
+
+For each kept detection ``(r, d)`` in list order, the snapshot ``s[v]``, ``v = 0..NUM_VCH-1``, is the Doppler cube sample at ``(r, d, v)``. The grid is 16 rows (elevation ``e``) by 64 columns (azimuth ``a``) and starts at zero. For ``v`` ascending, when channel map entry ``v`` is valid, the grid cell ``(e, a)`` of the entry becomes ``cmul(s[v], cal[v], 14)``. A later channel overwrites an earlier one on the same cell, so the highest channel wins.
+
+Each row is transformed with ``fft(row, 6, az_scale)`` and reordered to natural order, then each column of the result with ``fft(column, 4, el_scale)``, giving ``X[ke][ka]`` in natural order. Clips in calibration or the transforms set ``angle_overflow`` and record flag bit 26. The spectrum is ``Q[ke][ka] = X.i^2 + X.q^2`` (unsigned 32 bits).
+
+Cell ``(ke, ka)`` has scan index ``64 * ke + ka``. Its eight neighbours are taken with wrap in both axes. It is a local maximum when its ``Q`` is greater than that of every neighbour with a smaller scan index and not less than that of every neighbour with a larger one. The first peak is the local maximum with the largest ``Q``, the lowest scan index winning a tie. The second peak is the next local maximum by the same order, and is reported only if ``Q2 > (Q1 >> peak_ratio_shift)``.
+
+Each peak is refined in each axis from ``A`` (the neighbour before), ``B`` (the peak) and ``C`` (the neighbour after) along that axis, with wrap. ``D = 2B - A - C``. The offset is 0 when ``D`` is 0, and otherwise ``sign(C - A) * floor(128 * |C - A| / D)``, which lies in [-128, 128]. The reported azimuth is ``sa * 256 + offset`` with ``sa = ka`` for ``ka < 32`` and ``ka - 64`` otherwise, and the elevation ``se * 256 + offset`` with ``se = ke`` for ``ke < 8`` and ``ke - 16`` otherwise.
+
+SNR
+~~~
+
+``lg(x)`` is 0 for ``x = 0`` and otherwise ``16 * b + (((x << (31 - b)) >> 27) & 15)``, with ``x`` a 32-bit unsigned value, the shift left kept to 32 bits, and ``b`` the index of its highest set bit. The SNR of a detection is ``max(0, lg(p) - lg(noise))``. Both records of one detection carry the same range, Doppler bin, SNR and power.
+
+Register map
+------------
+
+Registers are 32 bits at word-aligned byte addresses. An access to an unmapped address, a write to a read-only register, a write with ``pstrb_i`` not ``4'hF``, and an access to a table bank that a FRONT or BACK slot selects are refused with ``PSLVERR`` and change nothing. Writes to reserved bits are ignored and reserved bits read 0. ``PREADY`` is low while the block is in reset. An access takes the setup cycle and one access cycle, except table reads, which hold ``PREADY`` low for one extra cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x53520100
+     - block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [4:0] ``NUM_RX``, [11:8] ``log2(RANGE_MAX)``, [19:16] ``log2(LIST_DEPTH)``, [27:24] ``NUM_TX``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``COMMIT`` (write 1 to commit the staging profile, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] ``IDLE``, [2:1] slot 0 state, [4:3] slot 1 state (0 FREE, 1 FRONT, 2 BACK), [5] ``RING_FULL``, [6] ingress has an open frame
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``FRAME_DONE``, [1] ``FRAME_DROPPED``, [2] ``ERROR``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [10:0] error flags of any frame (layout below), [16] invalid profile or regions, [17] no free slot, [18] frame refused while disabled, [19] frame aborted
+   * - 0x01C
+     - ``FRAME_NUM``
+     - RO
+     - 0
+     - number of the last granted frame
+   * - 0x020
+     - ``FRAMES_DONE``
+     - RO
+     - 0
+     - headers written
+   * - 0x024
+     - ``FRAMES_DROPPED``
+     - RO
+     - 0
+     - frames refused
+   * - 0x028
+     - ``FRAMES_ABORTED``
+     - RO
+     - 0
+     - frames aborted
+   * - 0x02C
+     - ``LAST_DONE``
+     - RO
+     - 0
+     - number of the last frame whose header was written
+   * - 0x030
+     - ``RING_WR_PTR``
+     - RO
+     - 0
+     - [30:0] offset, [31] wrap
+   * - 0x034
+     - ``RING_RD_PTR``
+     - RW
+     - 0
+     - [30:0] offset, [31] wrap
+   * - 0x038
+     - ``AXI_ERR_COUNT``
+     - RO
+     - 0
+     - error responses
+   * - 0x03C
+     - ``AXI_ERR_INFO``
+     - RO
+     - 0
+     - [1:0] response, [3:2] client, [4] write, of the last error
+   * - 0x040, 0x044
+     - ``AXI_ERR_ADDR_LO``, ``_HI``
+     - RO
+     - 0
+     - burst address of the last error
+   * - 0x048
+     - ``DROPPED_BEATS``
+     - RO
+     - 0
+     - beats dropped outside a chirp
+   * - 0x04C
+     - ``EXCESS_CHIRPS``
+     - RO
+     - 0
+     - chirps dropped after a frame's last chirp
+   * - 0x050, 0x054
+     - ``CUBE0_BASE_LO``, ``_HI``
+     - RW, idle only
+     - 0
+     - cube slot 0 base, bits [39:32] in ``_HI``
+   * - 0x058, 0x05C
+     - ``CUBE1_BASE_LO``, ``_HI``
+     - RW, idle only
+     - 0
+     - cube slot 1 base
+   * - 0x060
+     - ``CUBE_SIZE``
+     - RW, idle only
+     - 0
+     - bytes of each cube region
+   * - 0x064, 0x068
+     - ``POWER0_BASE_LO``, ``_HI``
+     - RW, idle only
+     - 0
+     - power map 0 base
+   * - 0x06C, 0x070
+     - ``POWER1_BASE_LO``, ``_HI``
+     - RW, idle only
+     - 0
+     - power map 1 base
+   * - 0x074
+     - ``POWER_SIZE``
+     - RW, idle only
+     - 0
+     - bytes of each power region
+   * - 0x078, 0x07C
+     - ``RING_BASE_LO``, ``_HI``
+     - RW, idle only
+     - 0
+     - ring base
+   * - 0x080
+     - ``RING_SIZE``
+     - RW, idle only
+     - 0
+     - ring bytes
+   * - 0x100 to 0x130
+     - staging profile
+     - RW
+     - 0
+     - see profile registers
+   * - 0x180 to 0x1B0
+     - committed profile
+     - RO
+     - 0
+     - same layout, offset 0x80
+   * - 0x200 + 16 * c
+     - ``MEM_BEATS[c]``, ``MEM_BURSTS[c]`` (+4), ``MEM_ACTIVE[c]`` (+8)
+     - RO
+     - 0
+     - memory port counters of client ``c``: 0 cube writer, 1 Doppler write, 2 point-cloud writer, 3 Doppler read, 4 angle read
+   * - 0x300 + 4 * x
+     - ``ADC_SAT[x]``
+     - RO
+     - 0
+     - [15:0] saturated samples of receive channel ``x`` in the last received frame, ``x < NUM_RX``
+
+``ERR_STATUS`` and header error flags, bit by bit: 0 ``chirp_short``, 1 ``chirp_long``, 2 ``slot_error``, 3 ``range_overflow``, 4 ``doppler_overflow``, 5 ``angle_overflow``, 6 ``axi_error``, 7 ``ecc_double``, 8 ``excess_chirps``, 9 ``list_overflow``, 10 ``adc_saturation``.
+
+``IRQ_STATUS.ERROR`` is set whenever a bit of ``ERR_STATUS`` goes from 0 to 1.
+
+.. list-table:: Profile registers (staging offsets)
+   :header-rows: 1
+
+   * - offset
+     - fields
+   * - 0x100
+     - [3:0] ``n_log2``, [7:4] ``l_log2``
+   * - 0x104
+     - [9:0] ``range_scale``
+   * - 0x108
+     - [7:0] ``doppler_scale``
+   * - 0x10C
+     - [5:0] ``az_scale``, [11:8] ``el_scale``, [20:16] ``peak_ratio_shift``
+   * - 0x110
+     - [4:0] ``power_shift``
+   * - 0x114
+     - [0] ``cfar_doppler_en``, [1] ``cfar_range_en``, [2] ``cfar_peak_en``, [5:4] ``cfar_mode`` (0 CA, 1 GO, 2 SO), [10:8] ``cfar_gd``, [20:16] ``cfar_td``, [26:24] ``cfar_gr``
+   * - 0x118
+     - [4:0] ``cfar_tr``, [13:8] ``cfar_os_k``
+   * - 0x11C
+     - [15:0] ``cfar_alpha_d``, [31:16] ``cfar_alpha_r``
+   * - 0x120
+     - table banks: [0] range window, [1] Doppler window, [2] calibration, [3] channel map
+   * - 0x124
+     - [0] ``repair_en``, [15:8] ``repair_thresh``, [21:16] ``repair_taper``
+   * - 0x128
+     - [9:0] ``repair_max_burst``
+   * - 0x12C
+     - [0] ``tdm_en``, [31:16] ``tdm_step``
+   * - 0x130
+     - [15:0] ``chirp_timeout`` in cycles
+
+Tables
+~~~~~~
+
+Each table has two banks. Entry ``i`` of a bank is the 32-bit word at the bank's base plus ``4 * i``. An index at or beyond the table's length is refused with ``PSLVERR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - bank 0
+     - bank 1
+     - length
+     - entry
+   * - range window
+     - 0x4000
+     - 0x5000
+     - ``RANGE_MAX``
+     - [15:0] unsigned coefficient, 32768 is one
+   * - Doppler window
+     - 0x6000
+     - 0x6400
+     - ``LOOPS_MAX``
+     - [15:0] unsigned coefficient, 32768 is one
+   * - calibration
+     - 0x6800
+     - 0x6C00
+     - ``NUM_VCH``
+     - [15:0] I, [31:16] Q, signed, 16384 is one
+   * - channel map
+     - 0x7000
+     - 0x7400
+     - ``NUM_VCH``
+     - [5:0] azimuth column, [11:8] elevation row, [15] valid
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+   * - chirp with fewer than ``N`` beats on a port, or closed by timeout or a new chirp start
+     - missing samples are zero, ``chirp_short``
+   * - beats after a chirp closed and before the next chirp start
+     - dropped and counted, ``chirp_long``
+   * - transmit slot out of sequence or different across ports
+     - chirp written as zeros at the expected index, ``slot_error``
+   * - frame start before ``L * NUM_TX`` chirps on a port, chirp buffer overflow
+     - frame aborted, slot freed after its writes return, ``FRAMES_ABORTED``, interrupt, no header
+   * - no free slot, invalid profile or regions, block disabled
+     - frame refused before taking a slot, ``FRAMES_DROPPED``, interrupt, no header
+   * - chirps after the last one of a frame
+     - dropped and counted, ``excess_chirps``
+   * - clip in a stage
+     - sticky flag of that stage in the header
+   * - AXI SLVERR or DECERR
+     - logged and counted, ``axi_error``, data used as returned
+   * - more than ``LIST_DEPTH`` detections
+     - first ``LIST_DEPTH`` kept, rest counted, ``list_overflow``
+   * - ring full
+     - point-cloud writer stalls, ``STATUS.RING_FULL``
+
+Reset
+-----
+
+There is one clock domain and one reset. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises. Reset clears every register, counter, state machine and pointer, returns both slots to FREE, clears the committed and staging profiles, and empties every FIFO. RAM contents, including the tables, are not reset. While the block is in reset ``s_axis_tready_o``, ``pready_o`` and every AXI valid and ready output are low, so no port accepts a transfer. The first stream beat, APB access or AXI response after the block has left reset is handled as in normal operation.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - APB write to a table bank that a FRONT or BACK slot selects
+     - refused with ``PSLVERR``, table unchanged
+   * - ``CTRL.COMMIT`` in the same cycle as a frame request
+     - the frame gets the previous committed profile
+   * - frame starts on two ports in the same cycle
+     - one frame request
+   * - watermark update against an angle snapshot read of the same plane
+     - the read is issued only after the watermark count exceeds ``r``, in a later cycle
+   * - two channels mapped to one grid cell
+     - the higher channel wins
+   * - ring writer against a write of ``RING_RD_PTR``
+     - the writer sees the new value one cycle later and never writes a byte that was not free under the value it used
+   * - region register write while not idle
+     - refused with ``PSLVERR``
+   * - error events from two units for one slot in the same cycle
+     - both are recorded
+   * - frame request while the other slot is still draining an aborted frame
+     - granted if a slot is FREE, the draining slot stays FRONT until its writes return
