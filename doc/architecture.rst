@@ -1,0 +1,172 @@
+Shangrao-RSP architecture
+=========================
+
+Shangrao-RSP is a single clock domain block. Samples from up to four transceivers are framed into chirps, transformed in range two channels at a time and written to DRAM as a range-major cube. A back end reads the cube one range bin (plane) at a time, transforms it in Doppler in place, sums the power over the virtual channels, runs CFAR on the power rows as they appear, and sends each detection through a 64 x 16 angle transform to a point-cloud record in a DRAM ring. Two cube slots alternate between frames, so the range work of frame n+1 overlaps the Doppler and angle work of frame n.
+
+::
+
+   4x AXI4-S -> ingress -> repair+window -> range FFT -> cube writer --+
+      (chirp buffer, 2 halves)               (2 lanes)   (2 tiles)     |
+                                                                        v
+   APB4 <-> control (registers, tables, sequencer)          memory port <-> AXI4 256b
+                                                              ^   ^   ^
+   point cloud <- angle engine <- detection list <- CFAR <- Doppler engine
+     (ring)       (64 x 16 FFT)     (FIFO RAM)    (rows)   (3 plane buffers)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+     - rate
+   * - ingress
+     - ``sgr_ingress``
+     - port framing and checks, saturation counts, DC sums, chirp buffer
+     - one beat per cycle per port
+   * - repair and window
+     - ``sgr_repair``
+     - DC removal, interference repair (place kept, not built), range window
+     - two samples per cycle
+   * - range FFT
+     - ``sgr_range_fft``
+     - two single-path delay-feedback radix-2^2 lanes, 128 to ``RANGE_MAX`` points
+     - two samples per cycle
+   * - cube writer
+     - ``sgr_cube_writer``
+     - tile buffers in natural bin order, 8-beat bursts, frame completion and abort
+     - two samples per cycle in
+   * - memory port
+     - ``sgr_mem_port``
+     - the AXI4 master, write priority, 32 read tags, 4 KiB splitting, counters
+     - one R and one W beat per cycle
+   * - Doppler engine
+     - ``sgr_doppler``
+     - plane fill, window, four FFT lanes, in-place write-back, power rows, watermark
+     - four samples per cycle
+   * - CFAR
+     - ``sgr_cfar``
+     - row window, CA in Doppler with wrap
+     - one cell per 8 cycles or better
+   * - detection list
+     - ``sgr_det_list``
+     - FIFO RAM, first ``LIST_DEPTH`` detections per frame, overflow count
+     - one entry per cycle
+   * - angle engine
+     - ``sgr_angle``
+     - snapshot gather, calibration, grid mapping, 64 x 16 FFT, two peaks
+     - one detection per 512 cycles
+   * - point-cloud writer
+     - ``sgr_pcloud``
+     - records, headers, ring pointers
+     - one record per 2 cycles
+   * - control
+     - ``sgr_ctrl``
+     - APB4 registers, profiles, tables, frame sequencer, interrupts
+     -
+
+Shared modules are the package ``sgr_pkg``, the RAM wrappers ``sgr_ram_1p`` and ``sgr_ram_1r1w`` (one-cycle registered read), ``sgr_fifo``, the skid buffer ``sgr_skid``, the SECDED encoder and decoder, the complex multiplier ``sgr_cmul``, the radix-2^2 stage ``sgr_fft_stage`` and lane ``sgr_fft_lane`` that all three transforms use, and ``sgr_rst_sync``. The RAM wrappers carry a behavioural model for simulation and map arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros in synthesis.
+
+Units talk through valid and ready. Only ingress cannot be throttled. Every stream carries the frame number and slot of its data, and each unit reads the context of that slot (the profile latched at the frame start and the DRAM bases), so a unit never needs to know which frame another unit is working on.
+
+Front end
+---------
+
+Ingress registers every port, checks chirp and frame markers against the profile and writes each port's beats into its own bank of the current chirp-buffer half. A chirp is handed on when every port has closed it. The buffer is then read one channel pair at a time, at one sample index per cycle. With both halves busy, a new chirp start is an overflow and aborts the frame. We keep a valid count per half, so the zero fill of a short chirp comes from logic and never from stale RAM.
+
+Repair and window removes the chirp mean, which ingress summed while the chirp arrived, and multiplies by the range window. The interference detector and taper will sit between these two steps with a lookahead delay.
+
+The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-feedback stages with a trailing radix-2 stage for odd powers of two. Stages that the current size does not need are bypassed. The output leaves in bit-reversed order with its natural bin index, and the cube writer writes it straight into the tile buffer at natural order, so no reorder memory is needed.
+
+A tile is ``64 / NUM_RX`` consecutive chirps, which is 256 bytes, one 8-beat burst, per range bin. While one tile fills, the other drains as ``N`` bursts. The frame is complete when its last burst's B response returns, and only then does the slot move to the back end.
+
+Memory port
+-----------
+
+All DRAM traffic goes through one AXI4 master. Write clients ask for a burst only when all its beats are buffered, so W never waits on a client inside a burst. The cube writer wins over the Doppler engine, which wins over the point-cloud writer, because ingress cannot be held back. Every outstanding read has its own ID from a pool of 32 tags, and a tag table routes each R beat by its ID to the client and destination offset, so reads may return in any order and interleave. Clients reserve their destination before they ask, so ``RREADY`` stays high. Every request is split at 4 KiB.
+
+Back end
+--------
+
+The Doppler engine rotates three plane buffers through fill, compute and write-back. Compute reads row ``l`` for four channels at once, so four FFT lanes run in lockstep without a transpose, and writes each result back in place at row ``d``, which it has already read. The four lanes emit the same bin in the same cycle, so the power accumulator adds four squared magnitudes into one entry, and the same entry comes back only every ``L`` cycles. After the last channel group the row is scaled, saturated, written to the power map and handed to CFAR. The engine publishes a watermark, the count of leading planes whose write-back and power row have all returned their B responses.
+
+CFAR keeps the rows it needs for the range window in a row memory sized for ``2 * (Gr + Tr) + 1`` rows of ``LOOPS_MAX`` words and decides the Doppler test as rows arrive. Detections go into the detection list, which keeps the first ``LIST_DEPTH`` of each frame in order and counts the rest.
+
+The angle engine reads each detection's snapshot only when the watermark of its frame has passed its range bin. The snapshot lands by address in a double-buffered snapshot buffer, and only after its last beat does the engine walk it in ascending channel order, calibrating each channel and writing it to its grid cell, so the highest channel wins a shared cell whatever the return order was. The 64-point azimuth and 16-point elevation transforms use the shared FFT lane. Two peaks are found with quadratic interpolation, using a short iterative divider.
+
+The point-cloud writer reserves a frame's header slot in the ring, writes the records and writes the header last, once the frame is Doppler-complete and the angle engine has finished it. The write pointer moves, and the frame-done interrupt fires, only after the header's B response.
+
+Ownership
+---------
+
+The frame sequencer owns the two cube slots. A slot is FREE, FRONT (cube writer) or BACK (Doppler engine, CFAR, angle engine and point-cloud writer). Every hand-over follows a B response, never AXI ordering:
+
+- FRONT to BACK after the last cube write's B response;
+- angle reads of plane ``r`` after the watermark passes ``r``;
+- BACK to FREE after Doppler-complete, the last snapshot data and the header's B response;
+- FRONT to FREE after an aborted frame's last issued cube write has its B response.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - organisation
+     - ECC granule
+   * - chirp buffer
+     - 2 halves x ``NUM_RX/4`` banks x ``RANGE_MAX`` words of 128 bits, single port
+     - 128-bit word
+   * - tile buffer
+     - 2 tiles x 4 banks of 64-bit words, single port
+     - 64-bit word
+   * - plane buffer
+     - 3 buffers x 2 banks of 128-bit words, ``LOOPS_MAX * NUM_VCH`` samples each, 1R1W
+     - 128-bit word
+   * - FFT delay lines
+     - per lane, up to ``RANGE_MAX / 2`` samples in the first stage
+     - none
+   * - CFAR row memory
+     - ``2 * (Gr + Tr) + 1`` rows of ``LOOPS_MAX`` words
+     - none
+   * - detection list
+     - ``LIST_DEPTH`` entries, 1R1W
+     - none
+   * - tables
+     - range window, Doppler window, calibration, channel map, two banks each, single port
+     - none
+
+The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. SECDED encoders and decoders exist as shared modules, and the ECC logic in the three protected memories is not built yet (see the known issues).
+
+Budgets
+-------
+
+At the full profile (``N = 512``, ``L = 128``, 192 virtual channels, 20 us chirps at 360 MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - range FFT per chirp
+     - 16 x 512 / 2 = 4,096 cycles of 7,200
+   * - cube write per chirp
+     - 32 KiB = 1,024 beats, 14% of the W channel
+   * - plane
+     - 128 x 192 x 4 bytes = 96 KiB = 3,072 beats
+   * - Doppler compute per plane
+     - 6,144 cycles; fill and write-back each need half of their channel
+   * - Doppler for a frame
+     - 512 x 6,144 cycles = 8.7 ms
+   * - CFAR
+     - 128 cells per row at 8 cycles, 1,024 of 6,144 cycles
+   * - angle
+     - 512 cycles per detection, 4,096 detections in 5.8 ms
+   * - last record after last chirp
+     - about 9 ms plus angle backlog, 15 ms required
+
+These are the plan's figures. Measured figures are in the README with the make target that measured them.
