@@ -62,7 +62,7 @@ Units
    * - point-cloud writer
      - ``sgr_pcloud``
      - records, headers, ring pointers
-     - one record per 2 cycles
+     - one record per 3 cycles
    * - control
      - ``sgr_ctrl``
      - APB4 registers, profiles, tables, frame sequencer, interrupts

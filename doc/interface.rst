@@ -123,11 +123,17 @@ Framing on each port follows these rules:
 - A transmit slot other than the expected one on any port writes the whole chirp (all channels) as zeros at the expected chirp index and flags ``slot_error``.
 - Chirp starts on a port after it has delivered all ``L * NUM_TX`` chirps of a frame, and before its next frame start, are dropped with their beats, counted in ``EXCESS_CHIRPS`` and flag the last frame ``excess_chirps``.
 
-The first frame-start beat on any port, while no frame is open, asks the frame sequencer for a frame. The request is answered in the same cycle with a slot and a frame number, or refused (see frame sequencing). A refused frame is dropped: every beat of it on every port is discarded until the next frame start. A frame-start beat on a port that has started but not finished the current frame aborts the open frame and then asks for a new one. A frame-start beat on a port that has finished the current frame, while other ports are still in it, starts that port's part of the next frame.
+A few boundary cases follow from these rules:
+
+- An open chirp times out when ``chirp_timeout`` cycles have passed since its last beat and the next cycle brings no beat.
+- Beats that belong to no granted frame (before the first frame start, or of a refused or aborted frame) are discarded and not counted. A chirp start with no open frame is discarded with its chirp.
+- Beats of excess chirps are counted in ``EXCESS_CHIRPS`` only, not in ``DROPPED_BEATS``. Stray beats after a port's last chirp and before its next frame start count in ``DROPPED_BEATS`` and flag the completed frame ``chirp_long``.
+
+The first frame-start beat on any port, while no frame is open, asks the frame sequencer for a frame. The request is answered in the same cycle with a slot and a frame number, or refused (see frame sequencing). A refused frame is dropped: every beat of it on every port is discarded until the next frame start. A frame-start beat on a port that has started but not finished the current frame aborts the open frame and then asks for a new one. A frame-start beat on a port that has finished the current frame, while other ports are still in it, starts that port's part of the next frame. A port still inside frame F that sees its frame start after another port has already started frame G aborts F and joins G, with no further request. For a refused frame, each port's first frame start joins the refused frame and a second one makes a new request.
 
 The chirp buffer holds two chirps, one half each, with one bank per port. Chirp ``c`` is written to half ``c mod 2`` (counted across frames). A half is released when the repair unit has read the whole chirp out of it. A chirp start into a half that has not been released is an overflow: the open frame is aborted. The tolerated skew between ports is therefore ``2T - A - F`` cycles, with ``T`` the chirp period, ``A`` the ``N`` cycles of sampling and ``F = N * NUM_RX / 2`` the read time. At the full profile (``N = 512``, 20 us chirps at 360 MHz) that is 14,400 - 512 - 4,096 cycles when ports deliver one beat per cycle. Transceivers at 40 Msps deliver a beat every 9 cycles, so ``A`` is 4,608 and the skew limit 5,696 cycles.
 
-Any full-scale I or Q value (-32768 or 32767) counts one ADC saturation for its channel. The counts of the last received frame are readable in ``ADC_SAT[x]``, and their total goes into the frame header.
+A sample whose I or Q (or both) is full scale (-32768 or 32767) counts one ADC saturation for its channel. Only samples stored into a chirp count, including those of a chirp later zeroed for a slot error. The counts of the last received frame are readable in ``ADC_SAT[x]``, saturating at 0xFFFF. Their exact total, saturating at ``2^32 - 1``, goes into the frame header, and a total above zero sets ``adc_saturation``.
 
 Profile and frame sequencing
 ----------------------------
@@ -266,7 +272,10 @@ DC removal and window
 
 For each chirp and channel the ingress sums the ``N`` samples, I and Q separately, after zero fill of a short chirp. The DC estimate is ``dc = round(sum, n_log2)``, per component. Each sample ``x[n]`` becomes ``y[n] = sat16(x[n] - dc)``, per component, and then ``z[n] = sat16(round(y[n] * w[n], 15))`` per component, with ``w[n]`` the 16-bit unsigned range window coefficient (32768 is a gain of one) from the bank the profile selects. Clips here set ``range_overflow``.
 
-Interference repair is not built yet. Its profile fields are stored and have no effect, so the samples pass unchanged between DC removal and window.
+Interference repair is not built yet. Its profile fields are stored and have no effect, so the samples pass unchanged between DC removal and window. When it is built, two rules bind it so that a strong target cannot blank a channel:
+
+- A burst ends after ``repair_max_burst`` samples even if the samples are still above the threshold, and the envelope then tracks the magnitude again.
+- After reset, and for a channel whose saved state is not valid, the envelope is seeded from the data of the channel's first chirp instead of from zero.
 
 FFT
 ~~~
@@ -315,7 +324,7 @@ Doppler and power
 
 For plane ``r`` and virtual channel ``v``, ``u[l] = sat16(round(cube[r][l][v] * wd[l], 15))`` per component with ``wd`` the 16-bit unsigned Doppler window from the selected bank, and ``U = fft(u, l_log2, doppler_scale)``. Bin ``d`` of ``U`` replaces loop ``d`` of the plane. Clips set ``doppler_overflow``. TDM-MIMO phase correction is not built yet: ``tdm_en`` and ``tdm_step`` are stored and have no effect.
 
-The power of cell ``(r, d)`` is ``min((sum over v of U_v[d].i^2 + U_v[d].q^2) >> power_shift, 2^32 - 1)``, with the sum exact.
+The power of cell ``(r, d)`` is ``min((sum over v of U_v[d].i^2 + U_v[d].q^2) >> power_shift, 2^32 - 1)``, with the sum exact. The cap at ``2^32 - 1`` sets no flag, and neither does the cap of the CFAR noise estimate.
 
 CFAR
 ~~~~
@@ -331,11 +340,11 @@ Angle
 
 For each kept detection ``(r, d)`` in list order, the snapshot ``s[v]``, ``v = 0..NUM_VCH-1``, is the Doppler cube sample at ``(r, d, v)``. The grid is 16 rows (elevation ``e``) by 64 columns (azimuth ``a``) and starts at zero. For ``v`` ascending, when channel map entry ``v`` is valid, the grid cell ``(e, a)`` of the entry becomes ``cmul(s[v], cal[v], 14)``. A later channel overwrites an earlier one on the same cell, so the highest channel wins.
 
-Each row is transformed with ``fft(row, 6, az_scale)`` and reordered to natural order, then each column of the result with ``fft(column, 4, el_scale)``, giving ``X[ke][ka]`` in natural order. Clips in calibration or the transforms set ``angle_overflow`` and record flag bit 26. The spectrum is ``Q[ke][ka] = X.i^2 + X.q^2`` (unsigned 32 bits).
+Each row is transformed with ``fft(row, 6, az_scale)`` and reordered to natural order, then each column of the result with ``fft(column, 4, el_scale)``, giving ``X[ke][ka]`` in natural order. Clips in calibration or the transforms set ``angle_overflow`` and record flag bit 26. A calibration clip on a valid channel counts even when a higher channel later overwrites its cell. The spectrum is ``Q[ke][ka] = X.i^2 + X.q^2`` (unsigned 32 bits).
 
 Cell ``(ke, ka)`` has scan index ``64 * ke + ka``. Its eight neighbours are taken with wrap in both axes. It is a local maximum when its ``Q`` is greater than that of every neighbour with a smaller scan index and not less than that of every neighbour with a larger one. The first peak is the local maximum with the largest ``Q``, the lowest scan index winning a tie. The second peak is the next local maximum by the same order, and is reported only if ``Q2 > (Q1 >> peak_ratio_shift)``.
 
-Each peak is refined in each axis from ``A`` (the neighbour before), ``B`` (the peak) and ``C`` (the neighbour after) along that axis, with wrap. ``D = 2B - A - C``. The offset is 0 when ``D`` is 0, and otherwise ``sign(C - A) * floor(128 * |C - A| / D)``, which lies in [-128, 128]. The reported azimuth is ``sa * 256 + offset`` with ``sa = ka`` for ``ka < 32`` and ``ka - 64`` otherwise, and the elevation ``se * 256 + offset`` with ``se = ke`` for ``ke < 8`` and ``ke - 16`` otherwise.
+Each peak is refined in each axis from the spectrum values ``A = Q`` of the neighbour before, ``B = Q`` of the peak and ``C = Q`` of the neighbour after along that axis, with wrap. ``D = 2B - A - C``. The offset is 0 when ``D`` is 0, and otherwise ``sign(C - A) * floor(128 * |C - A| / D)``, which lies in [-128, 128]. The reported azimuth is ``sa * 256 + offset`` with ``sa = ka`` for ``ka < 32`` and ``ka - 64`` otherwise, and the elevation ``se * 256 + offset`` with ``se = ke`` for ``ke < 8`` and ``ke - 16`` otherwise.
 
 SNR
 ~~~
@@ -634,7 +643,7 @@ Where requests meet
    * - two channels mapped to one grid cell
      - the higher channel wins
    * - ring writer against a write of ``RING_RD_PTR``
-     - the writer sees the new value one cycle later and never writes a byte that was not free under the value it used
+     - the writer sees the new value within four cycles and never writes a byte that was not free under the value it used
    * - region register write while not idle
      - refused with ``PSLVERR``
    * - error events from two units for one slot in the same cycle

@@ -1,0 +1,98 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan against the requirements added six cases. Each row gives the failing case, its severity, the fix now in the design or specification, and the test or run that covers it. Where that test does not exist yet, the row says so, and the known-issues list carries it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - An aborted frame (early frame start after chirp 200 of 384, or chirp-buffer overflow) had no way out of FRONT, so its slot and table banks stayed owned until reset.
+     - high
+     - Abort path: the cube writer discards the frame and the slot goes FRONT to FREE once the frame's issued cube writes have returned. The profile and slot checks come before a slot is taken.
+     - Sequencer abort transition in the control unit test; cube writer abort in the cube writer unit test. The top-level test of a truncated frame followed by three good frames and the formal ownership proof are not written yet.
+   * - Port skew of up to one chirp overran a shared chirp buffer: port 3 leading port 0 by 6,500 cycles overwrote samples 0 to 36 of channels 14 and 15 before they were read.
+     - high
+     - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification.
+     - Ingress unit test with skew inside and outside the limit. The top-level skew test and the change from ``N = 1024`` to ``N = 256`` between frames are not written yet.
+   * - Bursts crossed 4 KiB (a snapshot at ``NUM_RX = 8`` over 0x1F80 to 0x20FF, a 24-beat row as 16 + 8, ring records).
+     - high
+     - The memory port splits every request at 4 KiB, each read piece with its own tag, and asserts that no AR or AW burst crosses 4 KiB. The memory model fails any crossing burst.
+     - Assertion in the memory port and protocol check in the AXI memory model, active in every test that uses them; the memory-port unit test drives requests across 4 KiB.
+   * - A chirp that lost its TLAST absorbed the next chirp's first beats, so the port fell one chirp behind and the frame was lost.
+     - high
+     - A chirp closes at its ``N``-th beat. A chirp start on a port with an open chirp closes it as short. Beats after a closed chirp are dropped and counted.
+     - Ingress unit test with TLAST lost mid-frame.
+   * - Angle scatter depended on R beat order: with channels 40 and 130 on one grid cell and tag 7 returning before tag 5, channel 40 won.
+     - high
+     - Double-buffered snapshot buffer as the read destination, and the scatter walks channels in ascending order after the last beat.
+     - Angle unit test with duplicate grid positions and reordered returns.
+   * - Whole-word SECDED turned the FFT's 64-bit tile writes and the Doppler's 128-bit writes into read-modify-writes, halving both rates.
+     - high
+     - The ECC word equals the write granule and each granule is its own bank (128-bit chirp words, 64-bit tile words, 128-bit plane words).
+     - Memory organisation in the front-end and Doppler units. ECC logic and its injection tests are not built yet.
+   * - Header, slot release and frame-done did not wait for the Doppler engine's last writes, so with ``Gr = 1, Tr = 2`` the header's B could return before plane 511's write-back B.
+     - medium
+     - Doppler-complete (watermark count ``N``, including power rows) gates the header, frame-done and BACK to FREE.
+     - Control unit test of the release conditions. The top-level test with the smallest CFAR window and delayed Doppler B responses is not written yet.
+   * - The shadow profile could latch half an update (``L = 256`` with a 128-entry window).
+     - medium
+     - Staging set and commit bit; a frame request latches only the committed set; a commit in the same cycle gives the old set.
+     - Control unit test of a commit racing a frame request in the same cycle and one cycle either side.
+   * - A ring smaller than one worst-case frame deadlocked for good.
+     - medium
+     - A ring smaller than a header plus ``2 * LIST_DEPTH`` records is refused by the region check.
+     - Control unit test of the region check. The top-level full-ring test is not written yet.
+   * - The envelope loop held a 16 x 16 multiply and a compare in one cycle, about 2.75 ns against 2.78 ns.
+     - medium
+     - The threshold multiply moves a stage ahead of the compare.
+     - Interference repair is not built yet, so there is no timing run of it.
+   * - Clearing the 1,024-cell angle grid through one write port cost 1,024 cycles per detection.
+     - medium
+     - Per-cell valid bits cleared in one cycle.
+     - Angle unit test measuring cycles per detection.
+
+The worst case of 4,096 detections all in the far half of range was not changed. It ends about 14.4 ms after the last chirp, inside the 15 ms target with little margin, and needs a full-frame run, which is not done.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - A frozen interference envelope locks up when a strong target appears (envelope 200, threshold 4x, tone at 2,000), so every later chirp of that channel is zeroed. An envelope that starts at zero after reset locks up on the first sample.
+     - high
+     - A burst ends after ``repair_max_burst`` samples and the envelope then tracks again; the envelope is seeded from the first chirp after reset. Both rules are in the specification.
+     - Interference repair is not built yet, so the test is not written.
+   * - A profile change can place the new frame's cube over the cube still in the angle engine (N = 512 slot 1 at 48 MiB against N = 1024 slot 0 over 0 to 96 MiB).
+     - high
+     - DRAM bases moved out of the profile into region registers writable only while idle. A frame is refused when its cube or power map exceeds its region or any two regions overlap.
+     - Control unit test of the region checks and of the idle-only write rule.
+   * - Reset in mid-traffic leaves the AXI slave with half a write burst and stale responses that the block takes as new.
+     - high
+     - ``CTRL.ENABLE`` is the halt control, ``STATUS.IDLE`` reports a drained block, and the specification allows ``rst_ni`` alone only when idle, otherwise the AXI slave path must be reset with the block.
+     - The top-level reset tests (memory kept running after a halt, and memory reset with the block) are not written yet.
+   * - After an early frame marker, the aborted frame's last chirp still in the repair unit and FFT reaches the cube writer and is taken as the new frame's first chirp.
+     - high
+     - Each chirp carries its frame number to the cube writer, which discards every sample of an aborted frame. The slot is freed only after the frame's writes have returned.
+     - Cube writer unit test of an abort with chirps of the aborted frame still arriving.
+   * - A lost TLAST on the last chirp of a frame costs the whole frame, because the chirp stays open until the next frame's marker.
+     - high
+     - A chirp closes at its ``N``-th beat, and an open short chirp closes after ``chirp_timeout`` cycles without beats.
+     - Ingress unit test with TLAST lost on the last chirp of a frame and a timeout test.
+   * - An exactly full ring looks empty, so software skips eight unread frames.
+     - high
+     - Both ring pointers carry a wrap bit, and full and empty are defined from it in the specification.
+     - Point-cloud ring test at the minimum ring size is not written yet.
