@@ -1,0 +1,115 @@
+"""Command line: python3 -m sgr_model {check,figures,selftest} (with dv/model on PYTHONPATH)."""
+
+import argparse
+import sys
+
+from . import compare, stages
+from .chain import run_recording
+from .ingress import all_granted, read_beats
+from .params import BUILDS, Profile, Tables, hann_window, read_registers
+
+
+def _check(args):
+    build = BUILDS[args.build]
+    words = read_registers(args.registers)
+    profile = Profile.from_registers(words)
+    tables = Tables.from_registers(words, build)
+    ring_size = words.get(0x080, 0) or None
+    beats = read_beats(args.beats)
+    out = run_recording(beats, tables, build=build, sequencer=all_granted(profile), ring_size=ring_size,
+                        ring_pointer=args.ring_start)
+    for frame in out.ingress.frames:
+        print(f"model frame request {frame.request} number {frame.number} {frame.status} "
+              f"errors {','.join(stages.error_names(frame.errors)) or '-'}")
+    if not out.frames:
+        print("TEST FAILED no complete frame in the recording")
+        return 1
+
+    failures = 0
+    frame = out.frames[-1] if args.frame is None else next(f for f in out.frames if f.frame_number == args.frame)
+    observed = {}
+    if args.cube:
+        name = "doppler_cube_bytes" if args.cube_stage == "doppler" else "range_cube_bytes"
+        observed[name] = bytes(b or 0 for b in compare.read_dump(args.cube))[:len(frame.range_cube_bytes())]
+    if args.power:
+        observed["power_bytes"] = bytes(b or 0 for b in compare.read_dump(args.power))[:frame.power.size * 4]
+    failures += compare.compare_frame(frame, observed, args.limit)
+    if args.ring:
+        image = compare.read_dump(args.ring)[:ring_size]
+        failures += compare.compare_bytes("ring", out.ring.data, image, args.limit)
+        print(f"model ring pointer 0x{out.ring.pointer:08x}")
+    print(f"model frame {frame.frame_number}: {len(frame.detections)} detections, {frame.dropped} dropped, "
+          f"{len(frame.records)} records, errors {','.join(stages.error_names(frame.errors)) or '-'}")
+    if failures:
+        print(f"TEST FAILED {failures} mismatches against the model")
+        return 1
+    print("model check passed")
+    return 0
+
+
+def _figures(args):
+    from .reference import Target, requirement_figures, synth_samples
+
+    build = BUILDS[args.build]
+    profile = Profile(n_log2=args.n_log2, l_log2=args.l_log2, range_scale=args.range_scale,
+                      doppler_scale=args.doppler_scale, power_shift=args.power_shift, cfar_gd=2, cfar_td=8,
+                      cfar_alpha_d=320)
+    tables = Tables(build=build)
+    tables.set_range_window(0, hann_window(profile.n))
+    tables.set_doppler_window(0, hann_window(profile.loops))
+    strong = Target(profile.n * 0.2 + 0.3, 10.4, 5.3, 2.2, 16000.0)
+    weak = Target(profile.n * 0.08 + 0.6, -profile.loops * 0.15, -8.0, 1.0, 16.0)
+    re, im = synth_samples([strong, weak], profile, tables, build, noise=1.0, seed=args.seed)
+    cells = [(round(t.range_bin), round(t.doppler_bin) % profile.loops) for t in (strong, weak)]
+    result, figures, found = requirement_figures(re, im, profile, tables, cells, build)
+    print(figures.report())
+    print(f"targets 60 dB apart detected: strong {found[0]}, weak {found[1]}; "
+          f"{len(result.detections)} detections, errors {','.join(stages.error_names(result.errors)) or '-'}")
+    ok = figures.passes() and all(found)
+    print("figures meet the requirement" if ok else "TEST FAILED figures miss the requirement")
+    return 0 if ok else 1
+
+
+def _selftest(args):
+    from .selftest import run_all
+
+    return run_all(quick=args.quick)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="sgr_model")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    check = commands.add_parser("check", help="frame a beat recording and compare DRAM dumps with the model")
+    check.add_argument("--build", default="default", choices=sorted(BUILDS))
+    check.add_argument("--registers", required=True, help="register writes, offset and value in hex a line")
+    check.add_argument("--beats", required=True, help="stream recording, see ingress.read_beats")
+    check.add_argument("--ring", help="dump of the ring region")
+    check.add_argument("--ring-start", type=lambda s: int(s, 0), default=0, help="RING_WR_PTR before the run")
+    check.add_argument("--cube", help="dump of the frame's cube slot")
+    check.add_argument("--cube-stage", choices=("range", "doppler"), default="doppler")
+    check.add_argument("--power", help="dump of the frame's power map")
+    check.add_argument("--frame", type=int, help="frame number the dumps belong to (last complete frame)")
+    check.add_argument("--limit", type=int, default=10, help="mismatches printed per stage")
+    check.set_defaults(run=_check)
+
+    figures = commands.add_parser("figures", help="accuracy figures against float64 on a two-target scene")
+    figures.add_argument("--build", default="default", choices=sorted(BUILDS))
+    figures.add_argument("--n-log2", type=int, default=9)
+    figures.add_argument("--l-log2", type=int, default=7)
+    figures.add_argument("--range-scale", type=lambda s: int(s, 0), default=0x1FF)
+    figures.add_argument("--doppler-scale", type=lambda s: int(s, 0), default=0x7F)
+    figures.add_argument("--power-shift", type=int, default=4)
+    figures.add_argument("--seed", type=int, default=3)
+    figures.set_defaults(run=_figures)
+
+    selftest = commands.add_parser("selftest", help="self-checks of the model")
+    selftest.add_argument("--quick", action="store_true", help="small sizes only")
+    selftest.set_defaults(run=_selftest)
+
+    args = parser.parse_args(argv)
+    return args.run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

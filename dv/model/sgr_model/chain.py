@@ -1,0 +1,187 @@
+"""The whole frame through every stage, keeping each intermediate result."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import stages
+from .params import Build, Profile
+
+
+@dataclass
+class FrameResult:
+    """Every stage of one frame. Arrays are int64, complex data as (re, im)."""
+
+    profile: Profile
+    build: Build
+    frame_number: int = 0
+    adc_sat: np.ndarray = None  # per receive channel
+    dc: tuple = None  # (re, im), shape (chirp, rx)
+    windowed: tuple = None  # (re, im), shape (chirp, rx, sample)
+    range_bins: tuple = None  # (re, im), shape (chirp, rx, bin), natural order
+    range_cube: tuple = None  # (re, im), shape (range, loop, vch)
+    doppler_cube: tuple = None  # (re, im), shape (range, Doppler bin, vch)
+    power: np.ndarray = None  # (range, Doppler bin)
+    detected: np.ndarray = None
+    noise: np.ndarray = None
+    threshold: np.ndarray = None
+    detections: list = field(default_factory=list)
+    dropped: int = 0
+    angles: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    header: list = None
+    errors: int = 0
+    range_overflow: np.ndarray = None  # per chirp
+
+    def range_cube_bytes(self):
+        return stages.pack_samples(*self.range_cube)
+
+    def doppler_cube_bytes(self):
+        return stages.pack_samples(*self.doppler_cube)
+
+    def power_bytes(self):
+        return stages.pack_power(self.power)
+
+    def frame_bytes(self):
+        """Header and records as the ring receives them."""
+        return stages.frame_bytes(self.header, self.records)
+
+
+def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=0, ingress_errors=0,
+              extra_errors=0, adc_sat=None, keep_spectra=False):
+    """Run one frame of ADC samples through the bit-true chain.
+
+    samples_re, samples_im: (L * NUM_TX, NUM_RX, N) ints, chirp c of loop
+    c // NUM_TX, after ingress framing and zero fill. profile: Profile of the
+    frame. tables: Tables (the profile selects the banks). ingress_errors:
+    flag word from framing (chirp_short, chirp_long, slot_error,
+    excess_chirps). extra_errors: flags the model cannot know (axi_error,
+    ecc_double). adc_sat: per-channel saturation counts from ingress, counted
+    from the samples when None.
+    """
+    build = build or tables.build
+    samples_re = np.asarray(samples_re, dtype=np.int64)
+    samples_im = np.asarray(samples_im, dtype=np.int64)
+    expected = (profile.loops * build.num_tx, build.num_rx, profile.n)
+    if samples_re.shape != expected:
+        raise ValueError(f"samples shaped {samples_re.shape}, expected {expected}")
+    result = FrameResult(profile=profile, build=build, frame_number=frame_number & 0xFFFF)
+    errors = ingress_errors | extra_errors
+
+    # ADC saturation
+    result.adc_sat = stages.adc_saturation(samples_re, samples_im) if adc_sat is None else np.asarray(adc_sat)
+    adc_total = int(np.sum(result.adc_sat))
+    if adc_total:
+        errors |= stages.error_mask("adc_saturation")
+
+    # DC removal, window and range FFT
+    window = tables.range_window[profile.rwin_bank]
+    z_re, z_im, dc_re, dc_im, dc_overflow = stages.dc_window(samples_re, samples_im, profile.n_log2, window)
+    result.dc = (dc_re, dc_im)
+    result.windowed = (z_re, z_im)
+    b_re, b_im, fft_overflow = stages.range_fft(z_re, z_im, profile.n_log2, profile.range_scale)
+    result.range_bins = (b_re, b_im)
+    result.range_overflow = np.any(dc_overflow | fft_overflow, axis=-1)
+    if np.any(result.range_overflow):
+        errors |= stages.error_mask("range_overflow")
+    result.range_cube = stages.range_cube(b_re, b_im, build.num_tx)
+
+    # Doppler and power
+    d_re, d_im, doppler_overflow = stages.doppler(*result.range_cube, profile.l_log2, profile.doppler_scale,
+                                                  tables.doppler_window[profile.dwin_bank])
+    result.doppler_cube = (d_re, d_im)
+    if doppler_overflow:
+        errors |= stages.error_mask("doppler_overflow")
+    result.power = stages.power_map(d_re, d_im, profile.power_shift)
+
+    # CFAR and detection list
+    result.detected, result.noise, result.threshold = stages.cfar(result.power, profile)
+    result.detections, result.dropped = stages.detection_list(result.detected, result.power, result.noise,
+                                                              build.list_depth)
+    if result.dropped:
+        errors |= stages.error_mask("list_overflow")
+
+    # angle
+    rows = [det.range_bin for det in result.detections]
+    cols = [det.doppler_bin for det in result.detections]
+    snap_re = d_re[rows, cols, :].reshape(len(rows), build.num_vch)
+    snap_im = d_im[rows, cols, :].reshape(len(rows), build.num_vch)
+    result.angles = stages.angle(snap_re, snap_im, tables.cal_re[profile.cal_bank], tables.cal_im[profile.cal_bank],
+                                 tables.chan_map[profile.map_bank], profile, keep_spectra)
+    if any(a.overflow for a in result.angles):
+        errors |= stages.error_mask("angle_overflow")
+
+    # records and header
+    result.records = stages.records(result.detections, result.angles)
+    result.errors = errors
+    result.header = stages.header(frame_number, len(result.records), len(result.detections), result.dropped,
+                                  errors, profile, adc_total)
+    return result
+
+
+@dataclass
+class RecordingResult:
+    """Every frame of a recording and the ring they leave behind."""
+
+    ingress: object  # IngressResult
+    frames: list  # FrameResult of each complete frame, in frame number order
+    ring: stages.Ring = None
+    pieces: list = field(default_factory=list)  # per frame, the (offset, length) pieces written
+
+
+def run_recording(beats, tables, profile=None, build=None, sequencer=None, ring_size=None, ring_pointer=0,
+                  extra_errors=None, overflow_aborts=(), keep_spectra=False):
+    """Frame a recording of stream beats and run every complete frame.
+
+    sequencer answers frame requests (ingress.all_granted(profile) by
+    default). extra_errors maps frame number to flags the model cannot
+    know (axi_error, ecc_double). overflow_aborts lists frame requests that
+    a chirp buffer overflow aborted. With ring_size, frames are placed in a
+    Ring starting at ring_pointer.
+    """
+    from .ingress import all_granted, frame_ingress
+
+    build = build or tables.build
+    sequencer = sequencer or all_granted(profile or Profile())
+    framed = frame_ingress(beats, build, sequencer, overflow_aborts)
+    out = RecordingResult(framed, [])
+    if ring_size:
+        out.ring = stages.Ring(ring_size, ring_pointer)
+    for frame in framed.complete():
+        result = run_frame(frame.re, frame.im, frame.profile, tables, build, frame.number, frame.errors,
+                           (extra_errors or {}).get(frame.number, 0), frame.adc_sat, keep_spectra)
+        out.frames.append(result)
+        if out.ring is not None:
+            out.pieces.append(out.ring.place(result.frame_bytes()))
+    return out
+
+
+def expected_counters(recording):
+    """Register values that follow from a RecordingResult alone.
+
+    ERR_FLAGS is the OR of the flags of the frames that got a header, which
+    is the least ERR_STATUS[10:0] can hold, as aborted frames and refusals
+    add bits the model cannot place. ADC_SAT is taken from the last
+    complete frame.
+    """
+    framed = recording.ingress
+    granted = [f for f in framed.frames if f.granted]
+    counters = {
+        "DROPPED_BEATS": framed.dropped_beats,
+        "EXCESS_CHIRPS": framed.excess_chirps,
+        "FRAMES_ABORTED": framed.frames_aborted,
+        "FRAMES_DROPPED": framed.frames_refused,
+        "FRAMES_DONE": len(recording.frames),
+        "FRAME_NUM": granted[-1].number if granted else 0,
+        "LAST_DONE": recording.frames[-1].frame_number if recording.frames else 0,
+        "ERR_FLAGS": 0,
+    }
+    for frame in recording.frames:
+        counters["ERR_FLAGS"] |= frame.errors
+    if recording.ring is not None:
+        counters["RING_WR_PTR"] = recording.ring.pointer
+    complete = framed.complete()
+    if complete:
+        for x, count in enumerate(complete[-1].adc_sat):
+            counters[f"ADC_SAT[{x}]"] = min(int(count), 0xFFFF)
+    return counters

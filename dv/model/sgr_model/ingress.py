@@ -1,0 +1,283 @@
+"""Ingress framing: from the beats seen on the sample ports to per-frame sample matrices.
+
+A recording is a list of Beat in arrival order. Beats of one cycle are taken
+in port order. The chirp buffer overflow abort depends on timing and is not
+modelled. A test that provokes it names the aborted frame requests in
+overflow_aborts.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .params import Build, Profile
+from .stages import error_mask
+
+TUSER_FRAME = 1
+TUSER_CHIRP = 2
+
+
+@dataclass
+class Beat:
+    cycle: int
+    port: int
+    user: int
+    last: int
+    data: int  # 128 bits, channel 4 * port + j in bits [32j + 31 : 32j]
+
+    def samples(self):
+        """The four (I, Q) pairs of the beat."""
+        out = []
+        for j in range(4):
+            word = (self.data >> (32 * j)) & 0xFFFFFFFF
+            out.append((((word & 0xFFFF) ^ 0x8000) - 0x8000, (((word >> 16) & 0xFFFF) ^ 0x8000) - 0x8000))
+        return out
+
+
+def make_data(samples):
+    """128-bit beat data from four (I, Q) pairs."""
+    data = 0
+    for j, (i, q) in enumerate(samples):
+        data |= ((int(i) & 0xFFFF) | (int(q) & 0xFFFF) << 16) << (32 * j)
+    return data
+
+
+def read_beats(path):
+    """Recording from a text file.
+
+    One beat per line: cycle, port, tuser, tlast and tdata, separated by
+    blanks, tuser and tdata in hex (tdata is 32 hex digits, channel 4p in the
+    last eight). Lines starting with # are comments.
+    """
+    beats = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            beats.append(Beat(int(parts[0]), int(parts[1]), int(parts[2], 16), int(parts[3]), int(parts[4], 16)))
+    return beats
+
+
+def write_beats(path, beats):
+    with open(path, "w") as handle:
+        for b in beats:
+            handle.write(f"{b.cycle} {b.port} {b.user:02x} {b.last} {b.data:032x}\n")
+
+
+def beats_from_samples(re, im, num_tx=12, slots=None, start_cycle=0, period=1, chirp_gap=0, frame_start=True):
+    """Clean recording of one frame of (chirp, rx, sample) data, every port in step.
+
+    slots gives the transmit slot per chirp (c mod NUM_TX by default).
+    """
+    chirps, num_rx, n = re.shape
+    beats = []
+    cycle = start_cycle
+    for c in range(chirps):
+        slot = c % num_tx if slots is None else slots[c]
+        for k in range(n):
+            for p in range(num_rx // 4):
+                user = 0
+                if k == 0:
+                    user = TUSER_CHIRP | ((slot & 0xF) << 2) | (TUSER_FRAME if (c == 0 and frame_start) else 0)
+                data = make_data([(re[c, 4 * p + j, k], im[c, 4 * p + j, k]) for j in range(4)])
+                beats.append(Beat(cycle, p, user, int(k == n - 1), data))
+            cycle += period
+        cycle += chirp_gap
+    return beats
+
+
+@dataclass
+class IngressFrame:
+    """One frame request and what the ports delivered into it."""
+
+    request: int
+    granted: bool
+    number: int
+    profile: Profile
+    status: str = "open"  # open, complete, aborted, refused
+    re: np.ndarray = None  # (chirp, rx, sample), zero filled
+    im: np.ndarray = None
+    errors: int = 0
+    adc_sat: np.ndarray = None  # saturated samples per receive channel
+    short_chirps: set = field(default_factory=set)
+    slot_error_chirps: set = field(default_factory=set)
+    dropped_beats: int = 0
+    excess_chirps: int = 0
+    joined: set = field(default_factory=set)
+    finished: set = field(default_factory=set)
+
+
+@dataclass
+class _Port:
+    frame: int = None
+    chirp: int = 0  # next chirp index
+    open: bool = False
+    beat: int = 0
+    last_cycle: int = 0
+    excess: bool = False
+
+
+@dataclass
+class IngressResult:
+    frames: list = field(default_factory=list)
+    dropped_beats: int = 0  # DROPPED_BEATS
+    excess_chirps: int = 0  # EXCESS_CHIRPS
+    frames_aborted: int = 0
+    frames_refused: int = 0
+
+    def complete(self):
+        return [f for f in self.frames if f.status == "complete"]
+
+
+def all_granted(profile):
+    """Sequencer that grants every request with the given profile."""
+    state = {"number": 0}
+
+    def sequencer(request):
+        number = state["number"]
+        state["number"] = (number + 1) & 0xFFFF
+        return True, number, profile
+
+    return sequencer
+
+
+def frame_ingress(beats, build, sequencer, overflow_aborts=()):
+    """Apply the framing rules to a recording.
+
+    sequencer(request_index) -> (granted, frame_number, profile) answers each
+    frame request in order (see all_granted). overflow_aborts lists request
+    indices that the chirp buffer overflow aborted. Returns an IngressResult.
+    """
+    build = build or Build()
+    ports = [_Port() for _ in range(build.num_ports)]
+    result = IngressResult()
+    frames = result.frames
+
+    def active(index):
+        return index is not None and frames[index].granted and frames[index].status in ("open", "complete")
+
+    def close_chirp(p, short):
+        port = ports[p]
+        frame = frames[port.frame]
+        port.open = False
+        if short:
+            frame.short_chirps.add(port.chirp - 1)
+            frame.errors |= error_mask("chirp_short")
+        if port.chirp == frame.profile.loops * build.num_tx:
+            frame.finished.add(p)
+            if len(frame.finished) == build.num_ports and frame.status == "open":
+                frame.status = "complete"
+
+    def request():
+        index = len(frames)
+        granted, number, profile = sequencer(index)
+        frame = IngressFrame(index, granted, number if granted else None, profile)
+        if granted:
+            chirps = profile.loops * build.num_tx
+            frame.re = np.zeros((chirps, build.num_rx, profile.n), dtype=np.int64)
+            frame.im = np.zeros_like(frame.re)
+            frame.adc_sat = np.zeros(build.num_rx, dtype=np.int64)
+        else:
+            frame.status = "refused"
+            result.frames_refused += 1
+        frames.append(frame)
+        return index
+
+    def join(p, index):
+        ports[p] = _Port(frame=index)
+        frames[index].joined.add(p)
+
+    def frame_start(p):
+        port = ports[p]
+        latest = len(frames) - 1 if frames else None
+        current = port.frame
+        in_progress = current is not None and frames[current].status in ("open", "refused") \
+            and p not in frames[current].finished
+        if in_progress and current == latest:
+            if frames[current].status == "open":
+                frames[current].status = "aborted"
+                result.frames_aborted += 1
+            join(p, request())
+            return
+        if in_progress and frames[current].status == "open":
+            frames[current].status = "aborted"
+            result.frames_aborted += 1
+        if latest is not None and latest != current and p not in frames[latest].joined \
+                and frames[latest].status in ("open", "refused"):
+            join(p, latest)
+        else:
+            join(p, request())
+
+    for beat in beats:
+        p = beat.port
+        port = ports[p]
+
+        # chirp timeout
+        if active(port.frame) and port.open:
+            timeout = frames[port.frame].profile.chirp_timeout
+            if timeout and beat.cycle - port.last_cycle > timeout:
+                close_chirp(p, True)
+
+        if beat.user & TUSER_FRAME:
+            frame_start(p)
+            port = ports[p]
+        if not active(port.frame):
+            continue
+        frame = frames[port.frame]
+        chirps = frame.profile.loops * build.num_tx
+
+        # chirp start
+        if beat.user & (TUSER_CHIRP | TUSER_FRAME):
+            if port.open:
+                close_chirp(p, True)
+            if port.chirp == chirps:
+                port.excess = True
+                frame.excess_chirps += 1
+                result.excess_chirps += 1
+                frame.errors |= error_mask("excess_chirps")
+                continue
+            port.excess = False
+            port.open = True
+            port.beat = 0
+            port.chirp += 1
+            if (beat.user >> 2) & 0xF != (port.chirp - 1) % build.num_tx:
+                frame.slot_error_chirps.add(port.chirp - 1)
+                frame.errors |= error_mask("slot_error")
+        elif port.excess:
+            continue
+        elif not port.open:
+            frame.dropped_beats += 1
+            result.dropped_beats += 1
+            frame.errors |= error_mask("chirp_long")
+            continue
+
+        # sample store
+        c, k = port.chirp - 1, port.beat
+        for j, (i, q) in enumerate(beat.samples()):
+            frame.re[c, 4 * p + j, k] = i
+            frame.im[c, 4 * p + j, k] = q
+            if i in (-32768, 32767) or q in (-32768, 32767):
+                frame.adc_sat[4 * p + j] += 1
+        port.beat += 1
+        port.last_cycle = beat.cycle
+        if port.beat == frame.profile.n:
+            close_chirp(p, False)
+        elif beat.last:
+            close_chirp(p, True)
+
+    # chirps left open at the end of the recording time out
+    for p, port in enumerate(ports):
+        if active(port.frame) and port.open and frames[port.frame].profile.chirp_timeout:
+            close_chirp(p, True)
+
+    for index in overflow_aborts:
+        if frames[index].granted and frames[index].status in ("open", "complete"):
+            frames[index].status = "aborted"
+            result.frames_aborted += 1
+
+    for frame in frames:
+        for c in frame.slot_error_chirps:
+            frame.re[c] = 0
+            frame.im[c] = 0
+    return result

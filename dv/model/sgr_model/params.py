@@ -1,0 +1,278 @@
+"""Build parameters, the run-time profile and the coefficient tables."""
+
+from dataclasses import dataclass, field, fields
+
+import numpy as np
+
+# PROFILE REGISTER FIELDS
+# name: (staging offset, lsb, width)
+PROFILE_FIELDS = {
+    "n_log2": (0x100, 0, 4),
+    "l_log2": (0x100, 4, 4),
+    "range_scale": (0x104, 0, 10),
+    "doppler_scale": (0x108, 0, 8),
+    "az_scale": (0x10C, 0, 6),
+    "el_scale": (0x10C, 8, 4),
+    "peak_ratio_shift": (0x10C, 16, 5),
+    "power_shift": (0x110, 0, 5),
+    "cfar_doppler_en": (0x114, 0, 1),
+    "cfar_range_en": (0x114, 1, 1),
+    "cfar_peak_en": (0x114, 2, 1),
+    "cfar_mode": (0x114, 4, 2),
+    "cfar_gd": (0x114, 8, 3),
+    "cfar_td": (0x114, 16, 5),
+    "cfar_gr": (0x114, 24, 3),
+    "cfar_tr": (0x118, 0, 5),
+    "cfar_os_k": (0x118, 8, 6),
+    "cfar_alpha_d": (0x11C, 0, 16),
+    "cfar_alpha_r": (0x11C, 16, 16),
+    "rwin_bank": (0x120, 0, 1),
+    "dwin_bank": (0x120, 1, 1),
+    "cal_bank": (0x120, 2, 1),
+    "map_bank": (0x120, 3, 1),
+    "repair_en": (0x124, 0, 1),
+    "repair_thresh": (0x124, 8, 8),
+    "repair_taper": (0x124, 16, 6),
+    "repair_max_burst": (0x128, 0, 10),
+    "tdm_en": (0x12C, 0, 1),
+    "tdm_step": (0x12C, 16, 16),
+    "chirp_timeout": (0x130, 0, 16),
+}
+
+PROFILE_FIRST = 0x100
+PROFILE_LAST = 0x130
+
+CFAR_CA, CFAR_GO, CFAR_SO = 0, 1, 2
+
+
+@dataclass(frozen=True)
+class Build:
+    """Build parameters of the package (default build values)."""
+
+    num_rx: int = 16
+    num_tx: int = 12
+    range_max: int = 1024
+    loops_max: int = 256
+    list_depth: int = 4096
+
+    @property
+    def num_vch(self):
+        return self.num_tx * self.num_rx
+
+    @property
+    def num_ports(self):
+        return self.num_rx // 4
+
+
+@dataclass
+class Profile:
+    """One run-time profile, field names as in profile_t."""
+
+    n_log2: int = 9
+    l_log2: int = 7
+    range_scale: int = 0x3FF
+    doppler_scale: int = 0xFF
+    az_scale: int = 0x3F
+    el_scale: int = 0xF
+    peak_ratio_shift: int = 2
+    power_shift: int = 0
+    cfar_doppler_en: int = 1
+    cfar_range_en: int = 0
+    cfar_peak_en: int = 0
+    cfar_mode: int = CFAR_CA
+    cfar_gd: int = 2
+    cfar_td: int = 8
+    cfar_gr: int = 2
+    cfar_tr: int = 8
+    cfar_os_k: int = 12
+    cfar_alpha_d: int = 256
+    cfar_alpha_r: int = 256
+    rwin_bank: int = 0
+    dwin_bank: int = 0
+    cal_bank: int = 0
+    map_bank: int = 0
+    repair_en: int = 0
+    repair_thresh: int = 0
+    repair_taper: int = 0
+    repair_max_burst: int = 0
+    tdm_en: int = 0
+    tdm_step: int = 0
+    chirp_timeout: int = 0
+
+    @property
+    def n(self):
+        return 1 << self.n_log2
+
+    @property
+    def loops(self):
+        return 1 << self.l_log2
+
+    def to_registers(self):
+        """Staging register words as {offset: value} for 0x100 to 0x130."""
+        words = {offset: 0 for offset in range(PROFILE_FIRST, PROFILE_LAST + 4, 4)}
+        for name, (offset, lsb, width) in PROFILE_FIELDS.items():
+            words[offset] |= (int(getattr(self, name)) & ((1 << width) - 1)) << lsb
+        return words
+
+    @classmethod
+    def from_registers(cls, words, base=PROFILE_FIRST):
+        """Profile from register words keyed by offset (staging or committed base)."""
+        values = {}
+        for name, (offset, lsb, width) in PROFILE_FIELDS.items():
+            values[name] = (int(words.get(offset - PROFILE_FIRST + base, 0)) >> lsb) & ((1 << width) - 1)
+        return cls(**values)
+
+    def is_valid(self, build):
+        """The profile rule of a frame grant (regions are checked separately)."""
+        n, loops = self.n, self.loops
+        return (7 <= self.n_log2 <= build.range_max.bit_length() - 1
+                and 5 <= self.l_log2 <= 8
+                and 2 * (self.cfar_gd + self.cfar_td) + 1 <= loops
+                and self.cfar_td >= 1 and self.cfar_gd <= 4 and self.cfar_td <= 16
+                and self.cfar_gr <= 4 and self.cfar_tr <= 16
+                and 2 * (self.cfar_gr + self.cfar_tr) + 1 <= n
+                and self.cfar_mode != 3)
+
+    def copy(self, **changes):
+        values = {f.name: getattr(self, f.name) for f in fields(self)}
+        values.update(changes)
+        return Profile(**values)
+
+
+def _bank_array(count, length, dtype=np.int64):
+    return np.zeros((count, length), dtype=dtype)
+
+
+@dataclass
+class Tables:
+    """Both banks of every coefficient table, as raw integers.
+
+    range_window[bank][n] and doppler_window[bank][l] are unsigned 16-bit
+    (32768 is one). cal_re/cal_im[bank][v] are signed 16-bit (16384 is one).
+    chan_map[bank][v] is the raw entry: [5:0] azimuth column, [11:8]
+    elevation row, [15] valid.
+    """
+
+    build: Build = field(default_factory=Build)
+    range_window: np.ndarray = None
+    doppler_window: np.ndarray = None
+    cal_re: np.ndarray = None
+    cal_im: np.ndarray = None
+    chan_map: np.ndarray = None
+
+    def __post_init__(self):
+        b = self.build
+        if self.range_window is None:
+            self.range_window = _bank_array(2, b.range_max) + 32768
+        if self.doppler_window is None:
+            self.doppler_window = _bank_array(2, b.loops_max) + 32768
+        if self.cal_re is None:
+            self.cal_re = _bank_array(2, b.num_vch) + 16384
+        if self.cal_im is None:
+            self.cal_im = _bank_array(2, b.num_vch)
+        if self.chan_map is None:
+            self.chan_map = _bank_array(2, b.num_vch)
+            self.chan_map[:] = uniform_map(b)
+
+    def register_words(self):
+        """{APB offset: word} for every table entry of both banks."""
+        words = {}
+        for bank in (0, 1):
+            for i, value in enumerate(self.range_window[bank]):
+                words[(0x4000, 0x5000)[bank] + 4 * i] = int(value) & 0xFFFF
+            for i, value in enumerate(self.doppler_window[bank]):
+                words[(0x6000, 0x6400)[bank] + 4 * i] = int(value) & 0xFFFF
+            for i in range(self.build.num_vch):
+                words[(0x6800, 0x6C00)[bank] + 4 * i] = ((int(self.cal_re[bank][i]) & 0xFFFF)
+                                                         | (int(self.cal_im[bank][i]) & 0xFFFF) << 16)
+                words[(0x7000, 0x7400)[bank] + 4 * i] = int(self.chan_map[bank][i]) & 0xFFFF
+        return words
+
+    @classmethod
+    def from_registers(cls, words, build):
+        """Tables from APB words keyed by offset; entries not present are zero."""
+        tables = cls(build=build)
+        for bank in (0, 1):
+            for i in range(build.range_max):
+                tables.range_window[bank][i] = words.get((0x4000, 0x5000)[bank] + 4 * i, 0) & 0xFFFF
+            for i in range(build.loops_max):
+                tables.doppler_window[bank][i] = words.get((0x6000, 0x6400)[bank] + 4 * i, 0) & 0xFFFF
+            for i in range(build.num_vch):
+                cal = words.get((0x6800, 0x6C00)[bank] + 4 * i, 0)
+                tables.cal_re[bank][i] = ((cal & 0xFFFF) ^ 0x8000) - 0x8000
+                tables.cal_im[bank][i] = (((cal >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+                tables.chan_map[bank][i] = words.get((0x7000, 0x7400)[bank] + 4 * i, 0) & 0xFFFF
+        return tables
+
+    def set_range_window(self, bank, coefficients):
+        """Load coefficients into the first entries of a range window bank."""
+        self.range_window[bank][:] = 0
+        self.range_window[bank][:len(coefficients)] = coefficients
+
+    def set_doppler_window(self, bank, coefficients):
+        """Load coefficients into the first entries of a Doppler window bank."""
+        self.doppler_window[bank][:] = 0
+        self.doppler_window[bank][:len(coefficients)] = coefficients
+
+
+def regions_valid(profile, build, cube_bases, cube_size, power_bases, power_size, ring_base, ring_size):
+    """The region rule of a frame grant."""
+    regions = [(base, cube_size) for base in cube_bases] + [(base, power_size) for base in power_bases]
+    regions.append((ring_base, ring_size))
+    if any(base % 4096 for base, _ in regions) or cube_size % 4096 or power_size % 4096:
+        return False
+    if ring_size % 32 or ring_size < 32 + 2 * build.list_depth * 16:
+        return False
+    if profile.n * profile.loops * build.num_vch * 4 > cube_size or profile.n * profile.loops * 4 > power_size:
+        return False
+    for i, (base, size) in enumerate(regions):
+        for other, other_size in regions[i + 1:]:
+            if base < other + other_size and other < base + size:
+                return False
+    return True
+
+
+BUILDS = {
+    "default": Build(),
+    "rx4": Build(num_rx=4),
+    "rx8": Build(num_rx=8),
+    "range256": Build(range_max=256),
+    "range512": Build(range_max=512),
+    "list64": Build(list_depth=64),
+}
+
+
+def read_registers(path):
+    """Register writes from a text file, one "offset value" pair of hex numbers a line.
+
+    Later writes to one offset replace earlier ones. Lines starting with # are
+    comments. Returns {offset: value}.
+    """
+    words = {}
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and not parts[0].startswith("#"):
+                words[int(parts[0], 16)] = int(parts[1], 16)
+    return words
+
+
+def map_entry(row, column, valid=True):
+    """Channel map word for elevation row and azimuth column."""
+    return (column & 0x3F) | (row & 0xF) << 8 | (0x8000 if valid else 0)
+
+
+def uniform_map(build):
+    """Virtual channel v at row v // 64 and column v % 64, all valid."""
+    return np.array([map_entry(v // 64, v % 64) for v in range(build.num_vch)], dtype=np.int64)
+
+
+def quantize_window(weights):
+    """Float window (gain one at 1.0) to 16-bit unsigned coefficients."""
+    return np.clip(np.floor(np.asarray(weights, dtype=np.float64) * 32768 + 0.5), 0, 65535).astype(np.int64)
+
+
+def hann_window(n):
+    """Periodic Hann window of n points as quantized coefficients."""
+    k = np.arange(n)
+    return quantize_window(0.5 - 0.5 * np.cos(2 * np.pi * k / n))

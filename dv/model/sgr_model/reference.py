@@ -1,0 +1,187 @@
+"""Float64 chain on the same ADC samples, and the accuracy figures against it."""
+
+from dataclasses import dataclass
+
+import numpy as np
+import scipy.fft
+import scipy.signal
+
+
+def _gain(scale, count):
+    return 2.0 ** -bin(int(scale) & ((1 << count) - 1)).count("1")
+
+
+def scipy_window(name, n):
+    """Periodic scipy window of n points, gain one at 1.0."""
+    return scipy.signal.get_window(name, n, fftbins=True)
+
+
+@dataclass
+class FloatFrame:
+    range_cube: np.ndarray  # complex (range, loop, vch)
+    doppler_cube: np.ndarray  # complex (range, Doppler bin, vch)
+    power: np.ndarray  # (range, Doppler bin)
+
+
+def float_chain(samples_re, samples_im, profile, tables, build=None, range_window=None, doppler_window=None):
+    """float64 version of the chain up to the power map.
+
+    Uses the exact mean for DC removal, scipy FFTs and the same windows as
+    the tables (coefficient / 32768) unless float windows are given. The
+    stage scaling (one bit per set scaling bit, power_shift) is applied as
+    exact powers of two, so the outputs compare directly with the bit-true
+    model.
+    """
+    build = build or tables.build
+    n, loops = profile.n, profile.loops
+    x = np.asarray(samples_re, dtype=np.float64) + 1j * np.asarray(samples_im, dtype=np.float64)
+    if range_window is None:
+        range_window = tables.range_window[profile.rwin_bank][:n] / 32768.0
+    if doppler_window is None:
+        doppler_window = tables.doppler_window[profile.dwin_bank][:loops] / 32768.0
+
+    # range
+    y = x - x.mean(axis=-1, keepdims=True)
+    bins = scipy.fft.fft(y * range_window, axis=-1) * _gain(profile.range_scale, profile.n_log2)
+    chirps = bins.shape[0]
+    cube = bins.reshape(chirps // build.num_tx, build.num_tx, build.num_rx, n).transpose(3, 0, 1, 2)
+    cube = cube.reshape(n, loops, build.num_vch)
+
+    # Doppler and power
+    dop = scipy.fft.fft(cube * doppler_window[None, :, None], axis=1) * _gain(profile.doppler_scale,
+                                                                               profile.l_log2)
+    power = (np.abs(dop) ** 2).sum(axis=-1) / 2.0 ** profile.power_shift
+    return FloatFrame(cube, dop, power)
+
+
+@dataclass
+class Accuracy:
+    """Errors of the bit-true chain against float64, in dB below the strongest cell."""
+
+    cube_error_db: float  # complex Doppler cube, rms error over all cells and channels
+    map_error_db: float  # channel-summed magnitude sqrt(power), rms error
+    range_error_db: float  # complex range cube
+    peak_cell: tuple  # (range, Doppler bin) of the strongest power cell
+    peak_amplitude: float  # largest |U| in the float Doppler cube
+
+    def passes(self, limit_db=-70.0):
+        return self.cube_error_db <= limit_db
+
+    def report(self):
+        return (f"range-Doppler rms error {self.cube_error_db:.1f} dB (cube), {self.map_error_db:.1f} dB (magnitude map),"
+                f" range cube {self.range_error_db:.1f} dB, strongest cell {self.peak_cell}")
+
+
+def _db(ratio):
+    return 20.0 * np.log10(max(ratio, 1e-30))
+
+
+def accuracy(result, reference):
+    """Compare bit-true or observed data with a FloatFrame.
+
+    result is a FrameResult, or any object with doppler_cube (re, im) and
+    optionally range_cube (re, im) and power, for example data read back
+    from the DRAM model. The figure for the requirement is cube_error_db:
+    the rms of |U - U64| over every cell and virtual channel of the Doppler
+    cube against the largest |U64|, in dB (20 log10). The power map is
+    compared through its square root, so both figures are amplitude ratios.
+    Missing stages give nan.
+    """
+    fixed_cube = result.doppler_cube[0] + 1j * result.doppler_cube[1]
+    peak_amplitude = float(np.max(np.abs(reference.doppler_cube)))
+    cube_rms = float(np.sqrt(np.mean(np.abs(fixed_cube - reference.doppler_cube) ** 2)))
+
+    range_db = float("nan")
+    if getattr(result, "range_cube", None) is not None:
+        fixed_range = result.range_cube[0] + 1j * result.range_cube[1]
+        range_rms = float(np.sqrt(np.mean(np.abs(fixed_range - reference.range_cube) ** 2)))
+        range_db = _db(range_rms / float(np.max(np.abs(reference.range_cube))))
+
+    map_db = float("nan")
+    float_map = np.sqrt(reference.power)
+    if getattr(result, "power", None) is not None:
+        fixed_map = np.sqrt(np.asarray(result.power, dtype=np.float64))
+        map_db = _db(float(np.sqrt(np.mean((fixed_map - float_map) ** 2))) / float(np.max(float_map)))
+
+    peak_cell = tuple(int(i) for i in np.unravel_index(np.argmax(reference.power), reference.power.shape))
+    return Accuracy(_db(cube_rms / peak_amplitude), map_db, range_db, peak_cell, peak_amplitude)
+
+
+def targets_detected(result, cells, tolerance=1):
+    """For each expected (range bin, Doppler bin), whether a kept detection lies within tolerance.
+
+    Doppler distance wraps around the row. Returns a list of bools.
+    """
+    loops = result.profile.loops
+    found = []
+    for r, d in cells:
+        hit = False
+        for det in result.detections:
+            dd = (det.doppler_bin - d) % loops
+            if abs(det.range_bin - r) <= tolerance and min(dd, loops - dd) <= tolerance:
+                hit = True
+                break
+        found.append(hit)
+    return found
+
+
+# SCENE SYNTHESIS
+
+@dataclass
+class Target:
+    """Point target in bin units: range bin, Doppler bin, azimuth and elevation in FFT bins of the grid."""
+
+    range_bin: float
+    doppler_bin: float
+    azimuth: float = 0.0
+    elevation: float = 0.0
+    amplitude: float = 1000.0
+    phase: float = 0.0
+
+
+def synth_samples(targets, profile, tables, build=None, noise=1.0, seed=1, dc=(0.0, 0.0)):
+    """ADC samples (chirp, rx, sample) of point targets with white noise.
+
+    Each target is a complex tone in range, advances its Doppler phase once
+    per loop (no TDM-MIMO motion between transmit slots) and has the grid
+    phase of the channel map cell of each virtual channel. Samples are
+    rounded and clipped to 16 bits, so an amplitude near full scale
+    saturates the ADC. Returns (re, im) int64 arrays.
+    """
+    build = build or tables.build
+    n, loops = profile.n, profile.loops
+    chirps = loops * build.num_tx
+    rng = np.random.default_rng(seed)
+    chan_map = np.asarray(tables.chan_map[profile.map_bank])
+    c = np.arange(chirps)[:, None, None]
+    x = np.arange(build.num_rx)[None, :, None]
+    k = np.arange(n)[None, None, :]
+    v = (c % build.num_tx) * build.num_rx + x
+    column = (chan_map[v] & 0x3F).astype(np.float64)
+    row = ((chan_map[v] >> 8) & 0xF).astype(np.float64)
+
+    signal = np.zeros((chirps, build.num_rx, n), dtype=np.complex128)
+    for t in targets:
+        phase = (t.range_bin * k / n + t.doppler_bin * (c // build.num_tx) / loops
+                 + t.azimuth * column / 64 + t.elevation * row / 16)
+        signal += t.amplitude * np.exp(2j * np.pi * phase + 1j * t.phase)
+    signal += dc[0] + 1j * dc[1]
+    signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
+    re = np.clip(np.floor(signal.real + 0.5), -32768, 32767).astype(np.int64)
+    im = np.clip(np.floor(signal.imag + 0.5), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def requirement_figures(samples_re, samples_im, profile, tables, cells=(), build=None, result=None):
+    """The accuracy figures of the requirements for one frame.
+
+    Returns (result, accuracy, found) where found tells, for each expected
+    target cell, whether it was detected.
+    """
+    from .chain import run_frame
+
+    build = build or tables.build
+    if result is None:
+        result = run_frame(samples_re, samples_im, profile, tables, build)
+    reference = float_chain(samples_re, samples_im, profile, tables, build)
+    return result, accuracy(result, reference), targets_detected(result, cells)

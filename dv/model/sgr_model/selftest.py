@@ -1,0 +1,446 @@
+"""Self-checks of the model on fixed seeds, runnable without pytest."""
+
+import math
+import time
+import traceback
+from fractions import Fraction
+
+import numpy as np
+
+from . import fixed, ingress, stages
+from .chain import run_frame, run_recording
+from .fft import TWIDDLE_IM, TWIDDLE_RE, fft, reference_fft, to_natural
+from .params import Build, Profile, Tables, hann_window, map_entry
+from .reference import Target, float_chain, requirement_figures, synth_samples
+
+
+class CheckError(AssertionError):
+    pass
+
+
+def expect(condition, message):
+    if not condition:
+        raise CheckError(message)
+
+
+# FIXED POINT
+
+def check_round():
+    rng = np.random.default_rng(11)
+    values = rng.integers(-(1 << 40), 1 << 40, 4000)
+    for shift in range(0, 20):
+        got = fixed.round(values, shift)
+        for x, y in zip(values[:200], got[:200]):
+            exact = Fraction(int(x), 1 << shift)
+            floor = math.floor(exact)
+            rest = exact - floor
+            want = floor + (1 if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and floor % 2) else 0)
+            expect(int(y) == want, f"round({x}, {shift}) = {y}, want {want}")
+    expect(fixed.round(5, 1) == 2 and fixed.round(7, 1) == 4 and fixed.round(-5, 1) == -2, "half to even")
+    expect(fixed.round(-3, 1) == -2 and fixed.round(3, 0) == 3, "small cases")
+
+
+def check_sat_and_cmul():
+    expect(fixed.sat16(40000) == (32767, True) and fixed.sat16(-32768) == (-32768, False), "sat16 edges")
+    y, clipped = fixed.sat16(np.array([-40000, -32768, 0, 32767, 32768]))
+    expect(list(y) == [-32768, -32768, 0, 32767, 32767] and list(clipped) == [True, False, False, False, True],
+           "sat16 array")
+    rng = np.random.default_rng(12)
+    a = rng.integers(-32768, 32768, (4, 500))
+    re, im, clipped = fixed.cmul(a[0], a[1], a[2], a[3], 14)
+    exact_re = fixed.round(a[0] * a[2] - a[1] * a[3], 14)
+    exact_im = fixed.round(a[0] * a[3] + a[1] * a[2], 14)
+    expect(np.array_equal(re, np.clip(exact_re, -32768, 32767)), "cmul re")
+    expect(np.array_equal(im, np.clip(exact_im, -32768, 32767)), "cmul im")
+    expect(np.array_equal(clipped, (np.abs(exact_re + 0.5) > 32767.5) | (np.abs(exact_im + 0.5) > 32767.5)),
+           "cmul clip flag")
+    expect(fixed.cmul(-32768, 0, 16384, 0, 14)[:2] == (-32768, 0), "cmul by one is exact")
+
+
+def check_twiddles():
+    expect(TWIDDLE_RE[0] == 16384 and TWIDDLE_IM[0] == 0, "W[0]")
+    expect(TWIDDLE_RE[256] == 0 and TWIDDLE_IM[256] == -16384, "W[256]")
+    expect(TWIDDLE_RE[128] == 11585 and TWIDDLE_IM[128] == -11585, "W[128]")
+
+
+# FFT
+
+def check_fft_transcription(quick):
+    rng = np.random.default_rng(21)
+    top = 8 if quick else 10
+    for nlog2 in range(1, top + 1):
+        n = 1 << nlog2
+        batch = 6 if nlog2 < 9 else 2
+        re = rng.integers(-32768, 32768, (batch, n))
+        im = rng.integers(-32768, 32768, (batch, n))
+        scale = int(rng.integers(0, 1 << nlog2))
+        got_re, got_im, flags = fft(re, im, nlog2, scale)
+        for b in range(batch):
+            want_re, want_im, want_flag = reference_fft(re[b], im[b], nlog2, scale)
+            expect(np.array_equal(got_re[b], want_re) and np.array_equal(got_im[b], want_im),
+                   f"fft {n} points scale {scale:#x} row {b} differs from the transcription")
+            expect(bool(flags[b]) == want_flag, f"fft {n} overflow flag row {b}")
+
+
+def check_fft_against_numpy():
+    rng = np.random.default_rng(22)
+    for nlog2 in range(2, 11):
+        n = 1 << nlog2
+        full = (1 << nlog2) - 1
+        re = rng.integers(-16000, 16001, (8, n))
+        im = rng.integers(-16000, 16001, (8, n))
+        out_re, out_im, flags = fft(re, im, nlog2, full)
+        out_re, out_im = to_natural(out_re, out_im, nlog2)
+        want = np.fft.fft(re + 1j * im, axis=-1) / n
+        error = np.max(np.abs(out_re + 1j * out_im - want))
+        expect(not flags.any(), f"fft {n} clipped with full scaling")
+        expect(error < 0.5 * nlog2 + 1.0, f"fft {n} error {error:.2f} LSB against numpy")
+
+        # energy relation under the schedule, unscaled stages included
+        scale = full & 0x2AA | 0x1
+        out_re, out_im, flags = fft(re // 64, im // 64, nlog2, scale)
+        shifts = bin(scale & full).count("1")
+        energy_in = float(np.sum((re // 64) ** 2 + (im // 64) ** 2)) * n / 4.0 ** shifts
+        energy_out = float(np.sum(out_re ** 2 + out_im ** 2))
+        expect(not flags.any(), f"fft {n} clipped at low level")
+        expect(abs(energy_out / energy_in - 1.0) < 0.02, f"fft {n} energy ratio {energy_out / energy_in:.4f}")
+
+
+def check_fft_order_and_overflow():
+    for nlog2 in (3, 6, 9):
+        n = 1 << nlog2
+        re = np.zeros(n, dtype=np.int64)
+        im = np.zeros(n, dtype=np.int64)
+        re[1] = 8192
+        out_re, out_im, flag = fft(re, im, nlog2, 0)
+        nat_re, nat_im = to_natural(out_re, out_im, nlog2)
+        k = np.arange(n)
+        want = 8192 * np.exp(-2j * np.pi * k / n)
+        expect(not flag and np.max(np.abs(nat_re + 1j * nat_im - want)) < 2.0, f"fft {n} impulse response")
+        dc = np.full(n, 32767)
+        expect(fft(dc, dc * 0, nlog2, 0)[2], f"fft {n} full-scale DC must clip unscaled")
+        expect(not fft(dc, dc * 0, nlog2, (1 << nlog2) - 1)[2], f"fft {n} full-scale DC must not clip scaled")
+
+
+# STAGES
+
+def check_dc_window():
+    re = np.full((2, 3, 128), 1000, dtype=np.int64)
+    im = np.full((2, 3, 128), -7, dtype=np.int64)
+    re[0, 0, 0] = 1001
+    window = np.full(1024, 32768)
+    z_re, z_im, dc_re, dc_im, flags = stages.dc_window(re, im, 7, window)
+    expect(dc_re[0, 0] == 1000 and dc_im[0, 0] == -7 and not flags.any(), "DC estimate")
+    expect(z_re[0, 0, 0] == 1 and np.all(z_re[1] == 0) and np.all(z_im == 0), "DC removal")
+    big = np.full((1, 1, 128), 32767, dtype=np.int64)
+    big[0, 0, :64] = -32768
+    flags = stages.dc_window(big, big * 0, 7, window)[4]
+    expect(not flags[0, 0], "half-scale swing after DC removal fits")
+    flags = stages.dc_window(big, big * 0, 7, np.full(1024, 65535))[4]
+    expect(flags[0, 0], "window gain near two must clip")
+
+
+def check_cube_layout():
+    build = Build(num_rx=4)
+    loops, n = 32, 128
+    chirps = loops * build.num_tx
+    c, x, k = np.meshgrid(np.arange(chirps), np.arange(4), np.arange(n), indexing="ij")
+    cube_re, cube_im = stages.range_cube(c, k, build.num_tx)
+    for r, loop, v in ((0, 0, 0), (5, 3, 47), (127, 31, 13)):
+        m, rx = divmod(v, build.num_rx)
+        expect(cube_re[r, loop, v] == loop * build.num_tx + m and cube_im[r, loop, v] == r, "cube index")
+        # byte address of the same sample from the plane layout
+        expect(stages.cube_address(r, loop, v, loops, build.num_vch)
+               == r * loops * build.num_vch * 4 + ((loop * build.num_tx + m) * build.num_rx + rx) * 4, "address")
+    data = stages.pack_samples(np.array([-1, 2]), np.array([3, -32768]))
+    expect(data == bytes([0xFF, 0xFF, 3, 0, 2, 0, 0, 0x80]), "sample byte order")
+    back = stages.unpack_samples(data, (2,))
+    expect(list(back[0]) == [-1, 2] and list(back[1]) == [3, -32768], "unpack")
+
+
+def check_cfar():
+    rng = np.random.default_rng(31)
+    power = rng.integers(0, 1 << 20, (6, 32))
+    power[2, 5] = 1 << 30
+    profile = Profile(l_log2=5, cfar_gd=2, cfar_td=3, cfar_alpha_d=300)
+    detected, noise, threshold = stages.cfar(power, profile)
+    for r in range(6):
+        for d in range(32):
+            left = sum(int(power[r, (d - 2 - i) % 32]) for i in range(1, 4))
+            right = sum(int(power[r, (d + 2 + i) % 32]) for i in range(1, 4))
+            t = (300 * (left + right)) >> 8
+            expect(threshold[r, d] == t and detected[r, d] == (power[r, d] > t), f"CFAR cell {r} {d}")
+    expect(detected[2, 5], "strong cell detected")
+    detected = stages.cfar(power, profile.copy(cfar_alpha_d=40))[0]
+    expect(detected.sum() > 10, "low threshold passes many cells")
+    kept, dropped = stages.detection_list(detected, power, noise, 3)
+    rows = [(det.range_bin, det.doppler_bin) for det in kept]
+    expect(rows == sorted(rows) and dropped == int(detected.sum()) - 3, "list order and dropped count")
+    off = profile.copy(cfar_doppler_en=0)
+    detected, noise, _ = stages.cfar(power, off)
+    expect(detected.all() and not noise.any(), "CFAR disabled passes every cell")
+    huge = np.full((1, 32), (1 << 32) - 1)
+    noise = stages.cfar(huge, profile.copy(cfar_alpha_d=65535))[1]
+    expect(noise.max() == (1 << 32) - 1, "noise saturates at 32 bits")
+
+
+def _brute_maxima(q):
+    rows, cols = q.shape
+    mask = np.zeros(q.shape, dtype=bool)
+    for ke in range(rows):
+        for ka in range(cols):
+            scan = ke * cols + ka
+            ok = True
+            for de in (-1, 0, 1):
+                for da in (-1, 0, 1):
+                    if de == 0 and da == 0:
+                        continue
+                    ne, na = (ke + de) % rows, (ka + da) % cols
+                    other = q[ne, na]
+                    ok &= q[ke, ka] > other if ne * cols + na < scan else q[ke, ka] >= other
+            mask[ke, ka] = ok
+    return mask
+
+
+def check_peaks():
+    rng = np.random.default_rng(41)
+    for trial in range(4):
+        q = rng.integers(0, 4, (16, 64))
+        expect(np.array_equal(stages.local_maxima(q), _brute_maxima(q)), f"local maxima trial {trial}")
+    q = np.zeros((16, 64), dtype=np.int64)
+    peaks = stages.find_peaks(q, 0)
+    expect(len(peaks) == 1 and (peaks[0].ke, peaks[0].ka) == (0, 0), "flat spectrum has one peak at scan 0")
+    q[3, 10] = q[3, 11] = 100
+    peaks = stages.find_peaks(q, 0)
+    expect(len(peaks) == 1 and (peaks[0].ke, peaks[0].ka) == (3, 10), "plateau peak at its lowest scan index")
+    q[12, 60] = 100
+    expect(len(stages.find_peaks(q, 0)) == 1, "second peak must exceed the first shifted")
+    peaks = stages.find_peaks(q, 1)
+    expect([(p.ke, p.ka) for p in peaks] == [(3, 10), (12, 60)], "tie between peaks by scan index")
+    expect(peaks[0].azimuth == 10 * 256 + 128 and peaks[1].azimuth == -4 * 256, "interpolation at plateau")
+    expect(peaks[1].elevation == -4 * 256, "elevation sign")
+    q[12, 60] = 50
+    expect(len(stages.find_peaks(q, 1)) == 1 and len(stages.find_peaks(q, 2)) == 2, "second peak ratio rule")
+    expect([p.q for p in stages.find_peaks(np.zeros((16, 64)), 0)] == [0], "zero spectrum still has one peak")
+    expect(stages.interpolate(90, 100, 90) == 0 and stages.interpolate(80, 100, 90) == 42, "offset floor")
+    expect(stages.interpolate(90, 100, 80) == -42 and stages.interpolate(0, 100, 100) == 128, "offset sign")
+
+
+def check_angle():
+    build = Build(num_rx=4)
+    vch = build.num_vch
+    chan_map = np.array([map_entry(v // 16, v % 16) for v in range(vch)])
+    cal_re = np.full(vch, 16384)
+    cal_im = np.zeros(vch, dtype=np.int64)
+    column = chan_map & 0x3F
+    row = (chan_map >> 8) & 0xF
+    wave = 20000 * np.exp(2j * np.pi * (6 * column / 64 + 2 * row / 16))
+    profile = Profile(az_scale=0x3F, el_scale=0x0, peak_ratio_shift=4)
+    results = stages.angle(np.round(wave.real)[None], np.round(wave.imag)[None], cal_re, cal_im, chan_map, profile)
+    peak = results[0].peaks[0]
+    expect((peak.ke, peak.ka) == (2, 6) and not results[0].overflow, f"plane wave peak at {peak}")
+
+    # highest channel wins a shared cell
+    snap_re = np.zeros((1, vch), dtype=np.int64)
+    snap_re[0, 3] = 100
+    snap_re[0, 40] = 200
+    shared = chan_map.copy()
+    shared[40] = shared[3]
+    grid_re = stages.angle_grid(snap_re, snap_re * 0, cal_re, cal_im, shared)[0]
+    expect(grid_re[0, 0, 3] == 200, "highest channel wins")
+    invalid = shared.copy()
+    invalid[40] &= 0x7FFF
+    grid_re = stages.angle_grid(snap_re, snap_re * 0, cal_re, cal_im, invalid)[0]
+    expect(grid_re[0, 0, 3] == 100, "invalid entry skipped")
+    loud = np.full((1, vch), 32767)
+    overflow = stages.angle_grid(loud, loud, np.full(vch, 32767), np.full(vch, 32767), chan_map)[2]
+    expect(overflow[0], "calibration clip flagged")
+
+
+def check_lg_and_records():
+    expect(stages.lg(0) == 0 and stages.lg(1) == 0 and stages.lg(2) == 16 and stages.lg(3) == 24, "lg small")
+    expect(stages.lg(0xFFFFFFFF) == 511 and stages.lg(0x80000000) == 496, "lg large")
+    expect(stages.snr(100, 1000) == 0 and stages.snr(1 << 20, 1 << 10) == 160, "snr")
+    det = stages.Detection(1000, 200, 1 << 20, 1 << 10)
+    result = stages.AngleResult([stages.Peak(0, 0, 9, -300, 5), stages.Peak(1, 1, 8, 7, -8)], True)
+    words = stages.records([det], [result])
+    expect(words[0] == [1000 | 200 << 16 | stages.FLAG_HAS_SECOND | stages.FLAG_ANGLE_OVERFLOW,
+                        (-300 & 0xFFFF) | 5 << 16, 160, 1 << 20], f"first record {words[0]}")
+    expect(words[1][0] == 1000 | 200 << 16 | 1 << 24 | stages.FLAG_ANGLE_OVERFLOW, "second record")
+    head = stages.header(0x1234, 2, 1, 0, stages.error_mask("slot_error"), Profile(n_log2=9, l_log2=7), 5)
+    expect(head == [0x1234, 2, 1, 0, 4, 0x79, 5, 0x48535253], f"header {head}")
+    expect(stages.pack_words([stages.HEADER_MAGIC]) == b"SRSH", "magic in memory order")
+
+
+def check_ring():
+    ring = stages.Ring(96)
+    ring.place(bytes(range(48)))
+    expect(ring.pointer == 48, "pointer after one frame")
+    pieces = ring.place(bytes(range(100, 164)))
+    expect(pieces == [(48, 48), (0, 16)] and ring.pointer == (1 << 31 | 16), f"wrap {pieces} {ring.pointer:#x}")
+    expect(ring.data[0] == 148 and ring.data[47] == 47 and ring.data[95] == 147, "ring contents")
+    ring.place(bytes(80))
+    expect(ring.pointer == 0, "exact end toggles the wrap bit back")
+
+
+# INGRESS
+
+def check_ingress():
+    build = Build(num_rx=8)
+    profile = Profile(n_log2=7, l_log2=5, chirp_timeout=20)
+    rng = np.random.default_rng(51)
+    chirps = profile.loops * build.num_tx
+    re = rng.integers(-32768, 32768, (chirps, 8, 128))
+    im = rng.integers(-32768, 32768, (chirps, 8, 128))
+    beats = ingress.beats_from_samples(re, im, build.num_tx, period=2)
+    clean = ingress.frame_ingress(beats, build, ingress.all_granted(profile))
+    frame = clean.frames[0]
+    expect(frame.status == "complete" and frame.errors == 0, "clean frame")
+    expect(np.array_equal(frame.re, re) and np.array_equal(frame.im, im), "clean samples")
+    saturated = np.isin(re, (-32768, 32767)) | np.isin(im, (-32768, 32767))
+    expect(np.array_equal(frame.adc_sat, saturated.sum(axis=(0, 2))), "ADC saturation counts")
+
+    # chirp 100 on port 1 loses its last ten beats and TLAST
+    start = 100 * 256 + 2 * 118
+    cut = [b for b in beats if not (b.port == 1 and start <= b.cycle < 101 * 256)]
+    frame = ingress.frame_ingress(cut, build, ingress.all_granted(profile)).frames[0]
+    want = re.copy()
+    want[100, 4:8, 118:] = 0
+    expect(frame.status == "complete" and np.array_equal(frame.re, want), "short chirp zero fill")
+    expect(stages.error_names(frame.errors) == ["chirp_short"] and frame.short_chirps == {100}, "short flag")
+
+    # wrong slot on port 0, a stray beat, and an excess chirp
+    edited = []
+    for b in beats:
+        if b.port == 0 and b.cycle == 7 * 256:
+            b = ingress.Beat(b.cycle, b.port, b.user ^ (1 << 2), b.last, b.data)
+        edited.append(b)
+        if b.port == 1 and b.cycle == 9 * 256 + 254:
+            edited.append(ingress.Beat(b.cycle + 1, 1, 0, 0, 5))
+    edited += [ingress.Beat(10 ** 6 + k, 0, 2 if k == 0 else 0, 0, 0) for k in range(5)]
+    out = ingress.frame_ingress(edited, build, ingress.all_granted(profile))
+    frame = out.frames[0]
+    want = re.copy()
+    want[7] = 0
+    expect(np.array_equal(frame.re, want), "slot error zeroes the whole chirp")
+    expect(stages.error_names(frame.errors) == ["chirp_long", "slot_error", "excess_chirps"], "flags")
+    expect(out.dropped_beats == 1 and out.excess_chirps == 1, "counters")
+
+    # a pause past the timeout closes chirp 3 short and drops the rest
+    late = [ingress.Beat(b.cycle + (30 if b.cycle >= 3 * 256 + 100 else 0), b.port, b.user, b.last, b.data)
+            for b in beats]
+    out = ingress.frame_ingress(late, build, ingress.all_granted(profile))
+    expect(out.frames[0].short_chirps == {3} and out.dropped_beats == 2 * 78, "timeout")
+
+    # early frame start aborts, the next frame is clean
+    restart = beats[:50 * 128 * 2] + [ingress.Beat(b.cycle + 10 ** 6, b.port, b.user, b.last, b.data)
+                                      for b in beats]
+    out = ingress.frame_ingress(restart, build, ingress.all_granted(profile))
+    expect([(f.number, f.status) for f in out.frames] == [(0, "aborted"), (1, "complete")], "abort")
+    expect(out.frames_aborted == 1 and np.array_equal(out.frames[1].re, re), "frame after abort")
+
+    # port 0 starts the next frame while port 1 is still in its last chirp
+    back_to_back = beats + [ingress.Beat(b.cycle + chirps * 256, b.port, b.user, b.last, b.data) for b in beats]
+    skewed = sorted((ingress.Beat(b.cycle + (300 if b.port == 1 else 0), b.port, b.user, b.last, b.data)
+                     for b in back_to_back), key=lambda b: (b.cycle, b.port))
+    out = ingress.frame_ingress(skewed, build, ingress.all_granted(profile))
+    expect([(f.number, f.status, f.errors) for f in out.frames] == [(0, "complete", 0), (1, "complete", 0)],
+           "skewed ports across a frame boundary")
+    expect(np.array_equal(out.frames[1].re, re), "second frame after skew")
+
+    # refused frame is dropped on every port
+    answers = iter([(False, None, profile), (True, 0, profile)])
+    twice = beats + [ingress.Beat(b.cycle + 10 ** 6, b.port, b.user, b.last, b.data) for b in beats]
+    out = ingress.frame_ingress(twice, build, lambda request: next(answers))
+    expect([f.status for f in out.frames] == ["refused", "complete"] and out.frames_refused == 1, "refusal")
+
+
+# WHOLE CHAIN
+
+def _small_setup(num_rx=4):
+    build = Build(num_rx=num_rx, range_max=256, list_depth=64)
+    profile = Profile(n_log2=7, l_log2=5, range_scale=0x55, doppler_scale=0x15, power_shift=4, cfar_gd=1,
+                      cfar_td=4, cfar_alpha_d=800, az_scale=0x3F, el_scale=0x0)
+    tables = Tables(build=build)
+    tables.set_range_window(0, hann_window(profile.n))
+    tables.set_doppler_window(0, hann_window(profile.loops))
+    return build, profile, tables
+
+
+def check_chain_and_recording():
+    build, profile, tables = _small_setup()
+    targets = [Target(30.3, 5.2, 6.0, 1.0, 3000), Target(70.6, -9.4, -10.0, 0.0, 1000)]
+    re, im = synth_samples(targets, profile, tables, build, noise=30.0, seed=5)
+    result = run_frame(re, im, profile, tables, build, frame_number=7)
+    expect(result.header[0] == 7 and result.header[7] == stages.HEADER_MAGIC, "header words")
+    expect(result.header[1] == len(result.records) and result.header[2] == len(result.detections), "counts")
+    found = [(d.range_bin, d.doppler_bin) for d in result.detections]
+    expect((30, 5) in found and (71, (-9) % 32) in found, f"targets missing from {found[:20]}")
+    expect(result.range_cube_bytes()[:4] == stages.pack_samples(result.range_cube[0][0, 0, 0],
+                                                                 result.range_cube[1][0, 0, 0]), "cube bytes")
+
+    beats = ingress.beats_from_samples(re, im, build.num_tx)
+    beats += [ingress.Beat(b.cycle + 10 ** 6, b.port, b.user, b.last, b.data) for b in beats]
+    ring_size = 32 + 2 * build.list_depth * 16
+    out = run_recording(beats, tables, profile, build, ring_size=ring_size)
+    expect(len(out.frames) == 2 and out.frames[1].frame_number == 1, "two frames")
+    expect(out.frames[0].records == out.frames[1].records == [r for r in result.records], "frames repeat")
+    size = 32 + 16 * len(result.records)
+    expect(out.ring.pointer == (2 * size) % ring_size | ((2 * size >= ring_size) << 31), "ring pointer")
+
+
+def check_figures(quick):
+    build, profile, tables = _small_setup(4 if quick else 16)
+    profile = profile.copy(range_scale=0x7F, doppler_scale=0x1F, power_shift=0)
+    if not quick:
+        profile = profile.copy(n_log2=9, l_log2=7, range_scale=0x1FF, doppler_scale=0x7F, power_shift=4)
+        tables = Tables(build=Build())
+        tables.set_range_window(0, hann_window(profile.n))
+        tables.set_doppler_window(0, hann_window(profile.loops))
+        build = tables.build
+    n, loops = profile.n, profile.loops
+    strong = Target(n * 0.2 + 0.3, 5.4, 5.3, 0.0, 16000)
+    weak = Target(n * 0.08 + 0.6, -loops * 0.15, -8.0, 0.0, 16)
+    re, im = synth_samples([strong, weak], profile, tables, build, noise=0.5, seed=6)
+    cells = [(round(t.range_bin), round(t.doppler_bin) % loops) for t in (strong, weak)]
+    result, figures, found = requirement_figures(re, im, profile, tables, cells, build)
+    expect(figures.passes(), f"accuracy: {figures.report()}")
+    expect(all(found), f"targets 60 dB apart not both detected: {found}")
+    reference = float_chain(re, im, profile, tables, build)
+    expect(np.allclose(reference.range_cube, result.range_cube[0] + 1j * result.range_cube[1], atol=4.0),
+           "range cube within four LSB of float64")
+    return figures.report()
+
+
+def run_all(quick=False):
+    """Run every check, print one line each, return 0 when all pass."""
+    checks = [
+        ("round", check_round),
+        ("sat16 and cmul", check_sat_and_cmul),
+        ("twiddle table", check_twiddles),
+        ("fft against transcription", lambda: check_fft_transcription(quick)),
+        ("fft against numpy and energy", check_fft_against_numpy),
+        ("fft order and overflow", check_fft_order_and_overflow),
+        ("DC removal and window", check_dc_window),
+        ("cube layout", check_cube_layout),
+        ("CFAR and list", check_cfar),
+        ("angle peaks", check_peaks),
+        ("angle grid", check_angle),
+        ("lg and records", check_lg_and_records),
+        ("ring", check_ring),
+        ("ingress framing", check_ingress),
+        ("chain and recording", check_chain_and_recording),
+        ("float64 figures", lambda: check_figures(quick)),
+    ]
+    failed = 0
+    for name, check in checks:
+        start = time.time()
+        try:
+            note = check()
+            print(f"pass {name} ({time.time() - start:.1f} s){': ' + note if note else ''}")
+        except Exception as error:  # a crash counts as a failed check, and the rest still run
+            failed += 1
+            print(f"FAIL {name}: {error}")
+            traceback.print_exc()
+    print("model self-test passed" if not failed else f"TEST FAILED {failed} model self-checks")
+    return 1 if failed else 0

@@ -1,0 +1,411 @@
+"""Bit-true model of each processing stage.
+
+Complex data are pairs of int64 arrays (re, im). Chirp data are shaped
+(chirp, rx, sample), cubes (range, loop or Doppler bin, virtual channel)
+and power maps (range, Doppler bin).
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .fft import fft_natural
+from .fixed import U32_MAX, cmul, round, sat16
+
+# ERROR FLAGS
+ERR_BITS = {
+    "chirp_short": 0,
+    "chirp_long": 1,
+    "slot_error": 2,
+    "range_overflow": 3,
+    "doppler_overflow": 4,
+    "angle_overflow": 5,
+    "axi_error": 6,
+    "ecc_double": 7,
+    "excess_chirps": 8,
+    "list_overflow": 9,
+    "adc_saturation": 10,
+}
+
+HEADER_MAGIC = 0x48535253
+HEADER_BYTES = 32
+RECORD_BYTES = 16
+FLAG_HAS_SECOND = 1 << 25
+FLAG_ANGLE_OVERFLOW = 1 << 26
+
+
+def error_mask(*names):
+    """Error flag word with the named flags set."""
+    mask = 0
+    for name in names:
+        mask |= 1 << ERR_BITS[name]
+    return mask
+
+
+def error_names(mask):
+    """Names of the flags set in an error flag word."""
+    return [name for name, bit in ERR_BITS.items() if (mask >> bit) & 1]
+
+
+# ADC SATURATION
+
+def adc_saturation(re, im):
+    """Saturated samples per receive channel of (chirp, rx, sample) data.
+
+    A sample counts once when its I or Q (or both) is full scale.
+    """
+    full = (np.isin(re, (-32768, 32767))) | (np.isin(im, (-32768, 32767)))
+    return full.sum(axis=(0, 2)).astype(np.int64)
+
+
+# DC REMOVAL AND WINDOW
+
+def dc_window(re, im, n_log2, window):
+    """DC removal and range window over the last axis.
+
+    window holds at least 2**n_log2 unsigned coefficients. Returns
+    (z_re, z_im, dc_re, dc_im, overflow) with the DC values per row and
+    overflow per row.
+    """
+    n = 1 << n_log2
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    w = np.asarray(window, dtype=np.int64)[:n]
+    dc_re = round(re.sum(axis=-1), n_log2)
+    dc_im = round(im.sum(axis=-1), n_log2)
+
+    y_re, c0 = sat16(re - dc_re[..., None])
+    y_im, c1 = sat16(im - dc_im[..., None])
+    z_re, c2 = sat16(round(y_re * w, 15))
+    z_im, c3 = sat16(round(y_im * w, 15))
+    overflow = np.any(c0 | c1 | c2 | c3, axis=-1)
+    return z_re, z_im, dc_re, dc_im, overflow
+
+
+# RANGE FFT AND CUBE
+
+def range_fft(z_re, z_im, n_log2, range_scale):
+    """Range transform per row, natural bin order. Returns (re, im, overflow)."""
+    return fft_natural(z_re, z_im, n_log2, range_scale)
+
+
+def range_cube(bins_re, bins_im, num_tx):
+    """(chirp, rx, bin) range output to the (range, loop, virtual channel) cube."""
+    chirps, num_rx, n = bins_re.shape
+    loops = chirps // num_tx
+
+    def turn(x):
+        return x.reshape(loops, num_tx, num_rx, n).transpose(3, 0, 1, 2).reshape(n, loops, num_tx * num_rx)
+
+    return turn(bins_re), turn(bins_im)
+
+
+def pack_samples(re, im):
+    """Complex int arrays to little-endian 32-bit words as bytes, I low, Q high."""
+    words = (np.asarray(re, dtype=np.int64) & 0xFFFF) | ((np.asarray(im, dtype=np.int64) & 0xFFFF) << 16)
+    return words.astype("<u4").tobytes()
+
+
+def unpack_samples(data, shape):
+    """Bytes of 32-bit sample words back to (re, im) of the given shape."""
+    words = np.frombuffer(bytes(data), dtype="<u4").astype(np.int64).reshape(shape)
+    re = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    im = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+    return re, im
+
+
+def cube_address(r, loop, v, loops, num_vch):
+    """Byte offset of a cube sample from the slot base."""
+    return ((r * loops + loop) * num_vch + v) * 4
+
+
+# DOPPLER AND POWER
+
+def doppler(cube_re, cube_im, l_log2, doppler_scale, window):
+    """Doppler window and transform along the loop axis of a cube.
+
+    Returns (re, im, overflow) with Doppler bin d, natural order, in place of
+    loop d, and overflow true when a window product or the transform clipped.
+    """
+    loops = 1 << l_log2
+    w = np.asarray(window, dtype=np.int64)[:loops][None, :, None]
+    u_re, c0 = sat16(round(np.asarray(cube_re, dtype=np.int64) * w, 15))
+    u_im, c1 = sat16(round(np.asarray(cube_im, dtype=np.int64) * w, 15))
+
+    # transform over the loop axis
+    u_re = np.moveaxis(u_re, 1, -1)
+    u_im = np.moveaxis(u_im, 1, -1)
+    out_re, out_im, c2 = fft_natural(u_re, u_im, l_log2, doppler_scale)
+    overflow = bool(np.any(c0 | c1) or np.any(c2))
+    return np.moveaxis(out_re, -1, 1), np.moveaxis(out_im, -1, 1), overflow
+
+
+def power_map(dop_re, dop_im, power_shift):
+    """Channel-summed power per (range, Doppler) cell, 32-bit saturated."""
+    total = (dop_re * dop_re + dop_im * dop_im).sum(axis=-1)
+    return np.minimum(total >> power_shift, U32_MAX)
+
+
+def pack_power(power):
+    """Power map to the bytes of its DRAM region."""
+    return np.asarray(power, dtype=np.int64).astype("<u4").tobytes()
+
+
+# CFAR
+
+def cfar(power, profile):
+    """Doppler CA-CFAR with wrap. Returns (detected, noise, threshold) per cell.
+
+    Only the Doppler test is modelled. The range test and the local-peak test
+    are ignored, as their enables have no effect in this release.
+    """
+    power = np.asarray(power, dtype=np.int64)
+    if not profile.cfar_doppler_en:
+        zeros = np.zeros_like(power)
+        return np.ones(power.shape, dtype=bool), zeros, zeros
+    if profile.cfar_mode != 0:
+        raise NotImplementedError("only CA mode is specified")
+
+    gd, td = profile.cfar_gd, profile.cfar_td
+    left = np.zeros_like(power)
+    right = np.zeros_like(power)
+    for i in range(1, td + 1):
+        left += np.roll(power, gd + i, axis=1)
+        right += np.roll(power, -(gd + i), axis=1)
+    threshold = (profile.cfar_alpha_d * (left + right)) >> 8
+    detected = power > threshold
+    noise = np.minimum(threshold, U32_MAX)
+    return detected, noise, threshold
+
+
+# DETECTION LIST
+
+@dataclass
+class Detection:
+    range_bin: int
+    doppler_bin: int
+    power: int
+    noise: int
+
+
+def detection_list(detected, power, noise, list_depth):
+    """Detections in range-then-Doppler order. Returns (kept list, dropped count)."""
+    rows, cols = np.nonzero(detected)
+    kept = [Detection(int(r), int(d), int(power[r, d]), int(noise[r, d]))
+            for r, d in zip(rows[:list_depth], cols[:list_depth])]
+    return kept, max(0, len(rows) - list_depth)
+
+
+# ANGLE
+
+GRID_ROWS = 16
+GRID_COLS = 64
+
+
+@dataclass
+class Peak:
+    ke: int
+    ka: int
+    q: int
+    azimuth: int
+    elevation: int
+
+
+@dataclass
+class AngleResult:
+    peaks: list = field(default_factory=list)
+    overflow: bool = False
+
+
+def angle_grid(snap_re, snap_im, cal_re, cal_im, chan_map):
+    """Calibrate and scatter snapshots (detection, channel) onto 16 x 64 grids.
+
+    Returns (grid_re, grid_im, overflow per detection). Every valid channel is
+    calibrated in ascending order, so a clip counts even when a higher
+    channel later overwrites the cell.
+    """
+    snap_re = np.atleast_2d(np.asarray(snap_re, dtype=np.int64))
+    snap_im = np.atleast_2d(np.asarray(snap_im, dtype=np.int64))
+    count = snap_re.shape[0]
+    grid_re = np.zeros((count, GRID_ROWS, GRID_COLS), dtype=np.int64)
+    grid_im = np.zeros((count, GRID_ROWS, GRID_COLS), dtype=np.int64)
+    overflow = np.zeros(count, dtype=bool)
+    for v in range(snap_re.shape[1]):
+        entry = int(chan_map[v])
+        if not entry & 0x8000:
+            continue
+        row, column = (entry >> 8) & 0xF, entry & 0x3F
+        re, im, clipped = cmul(snap_re[:, v], snap_im[:, v], int(cal_re[v]), int(cal_im[v]), 14)
+        grid_re[:, row, column] = re
+        grid_im[:, row, column] = im
+        overflow |= clipped
+    return grid_re, grid_im, overflow
+
+
+def angle_spectrum(grid_re, grid_im, az_scale, el_scale):
+    """Azimuth then elevation transform of grids. Returns (X_re, X_im, Q, overflow)."""
+    row_re, row_im, c0 = fft_natural(grid_re, grid_im, 6, az_scale)
+    col_re, col_im, c1 = fft_natural(np.swapaxes(row_re, -1, -2), np.swapaxes(row_im, -1, -2), 4, el_scale)
+    x_re = np.swapaxes(col_re, -1, -2)
+    x_im = np.swapaxes(col_im, -1, -2)
+    q = x_re * x_re + x_im * x_im
+    overflow = np.any(c0, axis=-1) | np.any(c1, axis=-1)
+    return x_re, x_im, q, overflow
+
+
+def local_maxima(q):
+    """Local maximum mask of (..., 16, 64) spectra with the scan-order tie rule."""
+    scan = np.arange(GRID_ROWS * GRID_COLS).reshape(GRID_ROWS, GRID_COLS)
+    mask = np.ones(q.shape, dtype=bool)
+    for de in (-1, 0, 1):
+        for da in (-1, 0, 1):
+            if de == 0 and da == 0:
+                continue
+            neighbour = np.roll(q, (-de, -da), axis=(-2, -1))
+            neighbour_scan = np.roll(scan, (-de, -da), axis=(0, 1))
+            earlier = neighbour_scan < scan
+            mask &= np.where(earlier, q > neighbour, q >= neighbour)
+    return mask
+
+
+def interpolate(a, b, c):
+    """Quadratic peak offset in 1/256 bin from the three values A, B, C."""
+    d = 2 * b - a - c
+    if d == 0:
+        return 0
+    diff = c - a
+    sign = (diff > 0) - (diff < 0)
+    return sign * ((128 * abs(diff)) // d)
+
+
+def find_peaks(q, peak_ratio_shift):
+    """First peak and, when strong enough, second peak of one 16 x 64 spectrum."""
+    q = np.asarray(q, dtype=np.int64)
+    mask = local_maxima(q)
+    candidates = [(-int(q[ke, ka]), ke * GRID_COLS + ka) for ke, ka in zip(*np.nonzero(mask))]
+    candidates.sort()
+    chosen = candidates[:1]
+    if len(candidates) > 1 and -candidates[1][0] > (-candidates[0][0] >> peak_ratio_shift):
+        chosen.append(candidates[1])
+
+    peaks = []
+    for negative_q, scan in chosen:
+        ke, ka = divmod(int(scan), GRID_COLS)
+        b = int(q[ke, ka])
+        az_offset = interpolate(int(q[ke, (ka - 1) % GRID_COLS]), b, int(q[ke, (ka + 1) % GRID_COLS]))
+        el_offset = interpolate(int(q[(ke - 1) % GRID_ROWS, ka]), b, int(q[(ke + 1) % GRID_ROWS, ka]))
+        sa = ka if ka < GRID_COLS // 2 else ka - GRID_COLS
+        se = ke if ke < GRID_ROWS // 2 else ke - GRID_ROWS
+        peaks.append(Peak(ke, ka, b, sa * 256 + az_offset, se * 256 + el_offset))
+    return peaks
+
+
+def angle(snap_re, snap_im, cal_re, cal_im, chan_map, profile, keep_spectra=False):
+    """Angle estimate of each snapshot row. Returns a list of AngleResult.
+
+    With keep_spectra, each result also carries grid and spectrum arrays
+    (grid_re, grid_im, x_re, x_im, q) for stage-by-stage checks.
+    """
+    grid_re, grid_im, cal_overflow = angle_grid(snap_re, snap_im, cal_re, cal_im, chan_map)
+    if grid_re.shape[0] == 0:
+        return []
+    x_re, x_im, q, fft_overflow = angle_spectrum(grid_re, grid_im, profile.az_scale, profile.el_scale)
+    results = []
+    for i in range(grid_re.shape[0]):
+        result = AngleResult(find_peaks(q[i], profile.peak_ratio_shift), bool(cal_overflow[i] or fft_overflow[i]))
+        if keep_spectra:
+            result.grid_re, result.grid_im = grid_re[i], grid_im[i]
+            result.x_re, result.x_im, result.q = x_re[i], x_im[i], q[i]
+        results.append(result)
+    return results
+
+
+# SNR AND RECORDS
+
+def lg(x):
+    """log2 of a 32-bit unsigned value in 1/16 steps, 0 for 0."""
+    x = int(x) & U32_MAX
+    if x == 0:
+        return 0
+    b = x.bit_length() - 1
+    return 16 * b + ((((x << (31 - b)) & U32_MAX) >> 27) & 15)
+
+
+def snr(power, noise):
+    return max(0, lg(power) - lg(noise))
+
+
+def records(detections, angles):
+    """Point-cloud records as lists of four 32-bit words, in ring order."""
+    out = []
+    for det, result in zip(detections, angles):
+        value = snr(det.power, det.noise)
+        for index, peak in enumerate(result.peaks):
+            flags = 0
+            if index == 0 and len(result.peaks) > 1:
+                flags |= FLAG_HAS_SECOND
+            if result.overflow:
+                flags |= FLAG_ANGLE_OVERFLOW
+            word0 = (det.range_bin & 0x3FF) | (det.doppler_bin & 0xFF) << 16 | index << 24 | flags
+            word1 = (peak.azimuth & 0xFFFF) | (peak.elevation & 0xFFFF) << 16
+            out.append([word0, word1, value & 0xFFFF, det.power & U32_MAX])
+    return out
+
+
+def header(frame_number, record_count, kept, dropped, errors, profile, adc_total):
+    """Frame header as eight 32-bit words."""
+    return [frame_number & 0xFFFF, record_count, kept, dropped, errors & 0x7FF,
+            (profile.n_log2 & 0xF) | (profile.l_log2 & 0xF) << 4, min(adc_total, U32_MAX), HEADER_MAGIC]
+
+
+def pack_words(words):
+    return np.asarray(words, dtype=np.int64).astype("<u4").tobytes()
+
+
+# RING
+
+class Ring:
+    """Point-cloud ring contents and write pointer.
+
+    data is the expected ring image (None for bytes never written). The
+    pointer is the offset in bits [30:0] and the wrap bit in bit 31.
+    """
+
+    def __init__(self, size, pointer=0):
+        if size % 32:
+            raise ValueError("ring size must be a multiple of 32 bytes")
+        self.size = size
+        self.data = [None] * size
+        self.offset = pointer & 0x7FFFFFFF
+        self.wrap = (pointer >> 31) & 1
+
+    @property
+    def pointer(self):
+        return self.wrap << 31 | self.offset
+
+    def place(self, frame_bytes):
+        """Write a frame (header then records) at the pointer and advance it.
+
+        Returns the list of (ring offset, length) pieces written, split at the
+        ring end.
+        """
+        length = len(frame_bytes)
+        if length > self.size:
+            raise ValueError("frame larger than ring")
+        for i, value in enumerate(frame_bytes):
+            self.data[(self.offset + i) % self.size] = value
+        first = min(length, self.size - self.offset)
+        pieces = [(self.offset, first)] + ([(0, length - first)] if length > first else [])
+        end = self.offset + length
+        if end >= self.size:
+            self.wrap ^= 1
+        self.offset = end % self.size
+        return pieces
+
+
+def frame_bytes(header_words, record_words):
+    """Header and records of one frame as placed in the ring."""
+    data = pack_words(header_words)
+    for record in record_words:
+        data += pack_words(record)
+    return data
