@@ -37,7 +37,9 @@ module sgr_pcloud
   `include "sgr_assert.svh"
 
   localparam int unsigned OFF_W = 31;
-  localparam int unsigned BEAT_DEPTH = 32;
+  // Flop queue, kept under the RAM threshold of sgr_fifo so a popped beat is always visible
+  localparam int unsigned BEAT_DEPTH = 14;
+  localparam int unsigned RECORD_BURST = 8;  // beats
   localparam int unsigned REQ_DEPTH = 8;
   localparam int unsigned HALF_W = AXI_DATA_W / 2;
 
@@ -269,7 +271,7 @@ module sgr_pcloud
             if (cur_valid_q && (cur_offset_q != place_beat)) begin
               flush_cur = 1'b1;
               beat_push = 1'b1;
-              if ((place_beat != cur_offset_q + OFF_W'(32)) || (burst_beats_after == 5'd16)) begin
+              if ((place_beat != cur_offset_q + OFF_W'(32)) || (burst_beats_after == 5'(RECORD_BURST))) begin
                 close_burst = 1'b1;
                 req_push    = 1'b1;
               end
@@ -442,7 +444,7 @@ module sgr_pcloud
   `SGR_ASSERT(done_has_request, wr_done_i |-> (requests_out_q != '0))
   `SGR_ASSERT(burst_within_sixteen,
               (req_push && ((state_q == PC_RECORDS) || (state_q == PC_FLUSH)))
-              |-> ((burst_beats_after != '0) && (burst_beats_after <= 5'd16)))
+              |-> ((burst_beats_after != '0) && (burst_beats_after <= 5'(RECORD_BURST))))
   `SGR_ASSERT(request_stable, (wr_req_valid_o && !wr_req_ready_i) |=> $stable(wr_req_o))
 
 endmodule
