@@ -1,0 +1,5 @@
+// pre: python3 $ROOT/dv/unit/doppler/gen_doppler_vectors.py --out $BUILD --vch 192 --seed 31 --frame 2,8,0xff,8,0,16000 --frame 3,5,0x1f,1,1,2000 --frame 1,8,0xaa,4,0,800
+// plusargs: +vectors=$BUILD +seed=31 +cfar_stall_pct=70 +max_cycles=400000
+// post: python3 $ROOT/dv/unit/doppler/check_energy.py $BUILD 192
+--top-module tb_doppler
+dv/unit/doppler/tb_doppler.sv

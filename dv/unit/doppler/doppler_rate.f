@@ -1,0 +1,5 @@
+// pre: python3 $ROOT/dv/unit/doppler/gen_doppler_vectors.py --out $BUILD --vch 192 --seed 21 --frame 4,7,0xff,6,0,12000
+// plusargs: +vectors=$BUILD +seed=21 +rd_lat_min=38 +rd_lat_max=70 +stall_pct=10 +cfar_stall_pct=50 +perf_pct=3 +max_cycles=300000
+// post: python3 $ROOT/dv/unit/doppler/check_energy.py $BUILD 192
+--top-module tb_doppler
+dv/unit/doppler/tb_doppler.sv

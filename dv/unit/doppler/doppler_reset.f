@@ -1,0 +1,5 @@
+// build: rx8
+// pre: python3 $ROOT/dv/unit/doppler/gen_doppler_vectors.py --out $BUILD --vch 96 --seed 71 --frame 3,6,0x3f,5,0,10000 --frame 2,7,0xff,3,1,6000 --frame 2,5,0x1f,2,0,6000
+// plusargs: +vectors=$BUILD +seed=71 +reset_at=15000 +max_cycles=300000
+--top-module tb_doppler
+dv/unit/doppler/tb_doppler.sv

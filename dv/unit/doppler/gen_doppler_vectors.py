@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Writes Doppler engine test vectors, expected values from sgr_model."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from sgr_model.params import hann_window  # noqa: E402
+from sgr_model.stages import doppler, power_map  # noqa: E402
+
+LOOPS_MAX = 256
+BEAT_BYTES = 32
+CUBE_BASE = (0x10000000, 0x30000000)
+POWER_BASE = (0x50000000, 0x58000000)
+SLOT_STRIDE = 0x01000000  # later frames of a slot move up, so stale data is caught
+
+
+def frame_spec(text):
+    """n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude"""
+    fields = [int(f, 0) for f in text.split(",")]
+    if len(fields) != 6:
+        raise argparse.ArgumentTypeError(f"frame needs 6 fields: {text}")
+    return fields
+
+
+def window_tables(rng, frames):
+    """Bank 0 is a Hann window for the first frame that uses it, bank 1 is
+    random and goes above a gain of one, so the window can clip."""
+    bank0 = np.full(LOOPS_MAX, 32768, dtype=np.int64)
+    hann_loops = [1 << f[1] for f in frames if f[4] == 0]
+    if hann_loops:
+        bank0[:hann_loops[0]] = hann_window(hann_loops[0])
+    bank1 = rng.integers(0, 65536, LOOPS_MAX)
+    return bank0, bank1
+
+
+def samples(rng, n, loops, vch, amplitude):
+    """Noise plus a few moving targets, each channel with its own phase."""
+    shape = (n, loops, vch)
+    re = rng.normal(0.0, amplitude / 4, shape)
+    im = rng.normal(0.0, amplitude / 4, shape)
+    loop = np.arange(loops)[None, :, None]
+    for _ in range(3):
+        r = rng.integers(0, n)
+        velocity = rng.uniform(-0.5, 0.5)
+        phase = rng.uniform(0, 2 * np.pi, vch)[None, None, :]
+        arg = 2 * np.pi * velocity * loop + phase
+        re[r] += amplitude / 2 * np.cos(arg[0])
+        im[r] += amplitude / 2 * np.sin(arg[0])
+    re = np.clip(np.round(re), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(im), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def beats(re, im):
+    """Cube samples to 256-bit beat values, sample order as in DRAM."""
+    words = ((np.asarray(im, dtype=np.int64) & 0xFFFF) << 16) | (np.asarray(re, dtype=np.int64) & 0xFFFF)
+    words = words.reshape(-1, 8)
+    out = []
+    for row in words:
+        value = 0
+        for k, w in enumerate(row):
+            value |= int(w) << (32 * k)
+        out.append(value)
+    return out
+
+
+def power_beats(power):
+    cells = np.asarray(power, dtype=np.int64).reshape(-1, 8)
+    out = []
+    for row in cells:
+        value = 0
+        for k, w in enumerate(row):
+            value |= int(w) << (32 * k)
+        out.append(value)
+    return out
+
+
+def write_region(out, base, values):
+    for k, value in enumerate(values):
+        out.write(f"{(base // BEAT_BYTES) + k:x} {value:064x}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--vch", type=int, default=192)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frame", type=frame_spec, action="append", required=True,
+                        help="n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    args.out.mkdir(parents=True, exist_ok=True)
+    tables = window_tables(rng, args.frame)
+    slot_frames = [0, 0]
+
+    with open(args.out / "frames.txt", "w") as frames, \
+         open(args.out / "mem_in.txt", "w") as mem_in, \
+         open(args.out / "mem_exp.txt", "w") as mem_exp:
+        for number, (n_log2, l_log2, scale, shift, bank, amplitude) in enumerate(args.frame):
+            slot = number % 2
+            n, loops = 1 << n_log2, 1 << l_log2
+            cube_base = CUBE_BASE[slot] + slot_frames[slot] * SLOT_STRIDE
+            power_base = POWER_BASE[slot] + slot_frames[slot] * SLOT_STRIDE
+            slot_frames[slot] += 1
+
+            re, im = samples(rng, n, loops, args.vch, amplitude)
+            dop_re, dop_im, overflow = doppler(re, im, l_log2, scale, tables[bank])
+            power = power_map(dop_re, dop_im, shift)
+
+            frames.write(f"{number} {slot} {n_log2} {l_log2} {scale} {shift} {bank} "
+                         f"{cube_base:x} {power_base:x} {int(overflow)}\n")
+            write_region(mem_in, cube_base, beats(re, im))
+            write_region(mem_exp, cube_base, beats(dop_re, dop_im))
+            write_region(mem_exp, power_base, power_beats(power))
+            print(f"frame {number}: slot {slot} N {n} L {loops} scale {scale:#x} shift {shift} "
+                  f"bank {bank} overflow {overflow}")
+
+    with open(args.out / "dwin.txt", "w") as out:
+        for table in tables:
+            for value in table:
+                out.write(f"{int(value):04x}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,436 @@
+// Doppler compute: window, four FFT lanes in lockstep and in-place result writes.
+module sgr_doppler_compute
+  import sgr_pkg::*;
+#(
+  parameter  int unsigned NUM_BUFS  = 3,
+  parameter  int unsigned BUF_BEATS = LOOPS_MAX * NUM_VCH / 8,
+  localparam int unsigned BUF_W     = $clog2(NUM_BUFS),
+  localparam int unsigned BEAT_W    = $clog2(BUF_BEATS),
+  localparam int unsigned WORD_W    = AXI_DATA_W / 2,
+  localparam int unsigned LANES     = 4
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // PLANE JOBS
+  input  logic                job_valid_i,
+  output logic                job_ready_o,
+  input  logic  [  BUF_W-1:0] job_buf_i,
+  input  logic                job_half_i,       // power accumulator half
+  input  logic  [NLOG2_W-1:0] job_l_log2_i,
+  input  logic  [        7:0] job_scale_i,
+  input  logic                job_dwin_bank_i,
+  output logic                idle_o,
+  // PLANE BUFFER PORTS
+  output logic                rd_en_o,
+  output logic  [  BUF_W-1:0] rd_buf_o,
+  output logic                rd_bank_o,
+  output logic  [ BEAT_W-1:0] rd_addr_o,
+  input  logic  [ WORD_W-1:0] rd_data_i,
+  output logic                wr_en_o,
+  output logic  [  BUF_W-1:0] wr_buf_o,
+  output logic                wr_bank_o,
+  output logic  [ BEAT_W-1:0] wr_addr_o,
+  output logic  [ WORD_W-1:0] wr_data_o,
+  // DOPPLER WINDOW TABLE
+  output logic                dwin_rd_en_o,
+  output logic                dwin_bank_o,
+  output logic  [ LOOP_W-1:0] dwin_addr_o,
+  input  logic  [       15:0] dwin_data_i,
+  // RESULTS TO THE POWER ACCUMULATOR
+  output logic                res_valid_o,
+  output cplx_t [  LANES-1:0] res_data_o,
+  output logic  [ LOOP_W-1:0] res_bin_o,
+  output logic                res_first_o,      // first channel group of the plane
+  output logic                res_last_o,       // last result of the plane
+  output logic                res_half_o,
+  // EVENTS
+  output logic                done_o,           // plane results all written
+  output logic  [  BUF_W-1:0] done_buf_o,
+  output logic                ovf_o,
+  output logic  [  BUF_W-1:0] ovf_buf_o
+);
+
+  `include "sgr_assert.svh"
+
+  localparam int unsigned GROUPS = NUM_VCH / LANES;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned ROW_BEATS = NUM_VCH / 8;
+  localparam int unsigned FEED_DEPTH = 6;
+  localparam int unsigned CPLX_W = $bits(cplx_t);
+  localparam int unsigned FEED_W = LANES * CPLX_W + 1;
+  localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
+  localparam int unsigned WIN_SHIFT = 15;
+
+  typedef struct packed {
+    logic [BUF_W-1:0] buf_idx;
+    logic             half;
+  } plane_t;
+
+  // INPUT SIDE
+  logic                            in_active_q;
+  logic [               BUF_W-1:0] in_buf_q;
+  logic [             NLOG2_W-1:0] l_log2_q;
+  logic [                     7:0] scale_q;
+  logic                            dwin_bank_q;
+  logic [              LOOP_W-1:0] loop_q;
+  logic [             GROUP_W-1:0] group_q;
+  logic [              BEAT_W-1:0] row_addr_q;
+  logic [              LOOP_W-1:0] loop_last;
+  logic                            issue;
+  logic                            issue_last;
+  logic                            plane_push_ready;
+  logic [$clog2(FEED_DEPTH+1)-1:0] feed_count;
+  logic                            read_q;  // word and coefficient on the read ports
+  logic                            read_last_q;
+  logic [               BUF_W-1:0] read_buf_q;
+
+  assign loop_last   = LOOP_W'((1 << l_log2_q) - 1);
+  assign issue_last  = (loop_q == loop_last) && (group_q == GROUP_W'(GROUPS - 1));
+  assign job_ready_o = !in_active_q && plane_push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_active_q <= 1'b0;
+      in_buf_q    <= '0;
+      l_log2_q    <= NLOG2_W'($clog2(LOOPS_MIN));
+      scale_q     <= '0;
+      dwin_bank_q <= 1'b0;
+      loop_q      <= '0;
+      group_q     <= '0;
+      row_addr_q  <= '0;
+    end else if (job_valid_i && job_ready_o) begin
+      in_active_q <= 1'b1;
+      in_buf_q    <= job_buf_i;
+      l_log2_q    <= job_l_log2_i;
+      scale_q     <= job_scale_i;
+      dwin_bank_q <= job_dwin_bank_i;
+      loop_q      <= '0;
+      group_q     <= '0;
+      row_addr_q  <= '0;
+    end else if (issue) begin
+      if (loop_q == loop_last) begin
+        loop_q     <= '0;
+        group_q    <= group_q + 1'b1;
+        row_addr_q <= BEAT_W'(group_q + 1'b1) >> 1;
+        if (issue_last) begin
+          in_active_q <= 1'b0;
+        end
+      end else begin
+        loop_q     <= loop_q + 1'b1;
+        row_addr_q <= row_addr_q + BEAT_W'(ROW_BEATS);
+      end
+    end
+  end
+
+  // Reads are issued only against free feed entries, so the read and window
+  // stages never stall and the RAM output is used in the cycle after a read.
+  logic word_valid_q;
+  logic mul_valid_q;
+
+  assign issue = in_active_q &&
+      (32'(feed_count) + 32'(read_q) + 32'(word_valid_q) + 32'(mul_valid_q) < FEED_DEPTH);
+
+  assign rd_en_o = issue;
+  assign rd_buf_o = in_buf_q;
+  assign rd_bank_o = group_q[0];
+  assign rd_addr_o = row_addr_q;
+  assign dwin_rd_en_o = issue;
+  assign dwin_bank_o = dwin_bank_q;
+  assign dwin_addr_o = loop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q      <= 1'b0;
+      read_last_q <= 1'b0;
+      read_buf_q  <= '0;
+    end else begin
+      read_q <= issue;
+      if (issue) begin
+        read_last_q <= (loop_q == loop_last);
+        read_buf_q  <= in_buf_q;
+      end
+    end
+  end
+
+  // READ REGISTER
+  // The word and the coefficient are registered before the multiply, because
+  // the plane buffer read runs through a six-way select.
+  cplx_t [LANES-1:0] word_q;
+  logic  [     15:0] coef_q;
+  logic              word_last_q;
+  logic  [BUF_W-1:0] word_buf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= read_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      word_q      <= rd_data_i;
+      coef_q      <= dwin_data_i;
+      word_last_q <= read_last_q;
+      word_buf_q  <= read_buf_q;
+    end
+  end
+
+  // WINDOW MULTIPLY
+  logic signed [ LANES-1:0][1:0][PROD_W-1:0] prod_q;
+  logic signed [PROD_W-1:0]                  coef;
+  logic                                      mul_last_q;
+  logic        [ BUF_W-1:0]                  mul_buf_q;
+
+  assign coef = PROD_W'($signed({1'b0, coef_q}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= word_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_q) begin
+      for (int k = 0; k < LANES; k++) begin
+        prod_q[k][0] <= PROD_W'(word_q[k].i) * coef;
+        prod_q[k][1] <= PROD_W'(word_q[k].q) * coef;
+      end
+      mul_last_q <= word_last_q;
+      mul_buf_q  <= word_buf_q;
+    end
+  end
+
+  // ROUND AND SATURATE
+  cplx_t [LANES-1:0] windowed;
+  logic              win_clip;
+
+  localparam int unsigned ROUND_W = PROD_W - WIN_SHIFT + 1;
+  localparam logic signed [ROUND_W-1:0] SAMPLE_HIGH = ROUND_W'(32767);
+  localparam logic signed [ROUND_W-1:0] SAMPLE_LOW = -ROUND_W'(32768);
+
+  // Convergent rounding of value / 2^15
+  function automatic logic signed [ROUND_W-1:0] round_even(logic signed [PROD_W-1:0] value);
+    return ROUND_W'(((PROD_W + 1)'(value) + (PROD_W + 1)'((1 << (WIN_SHIFT - 1)) - 1) +
+                     (PROD_W + 1)'(value[WIN_SHIFT])) >> WIN_SHIFT);
+  endfunction
+
+  function automatic logic [SAMPLE_W:0] saturate(logic signed [ROUND_W-1:0] value);
+    logic signed [SAMPLE_W-1:0] clipped;
+    logic                       clip;
+    if (value > SAMPLE_HIGH) begin
+      clipped = 16'sh7fff;
+      clip    = 1'b1;
+    end else if (value < SAMPLE_LOW) begin
+      clipped = 16'sh8000;
+      clip    = 1'b1;
+    end else begin
+      clipped = value[SAMPLE_W-1:0];
+      clip    = 1'b0;
+    end
+    return {clip, clipped};
+  endfunction
+
+  always_comb begin
+    logic [SAMPLE_W:0] result;
+    win_clip = 1'b0;
+    for (int k = 0; k < LANES; k++) begin
+      result        = saturate(round_even(prod_q[k][0]));
+      windowed[k].i = result[SAMPLE_W-1:0];
+      win_clip      = win_clip | result[SAMPLE_W];
+      result        = saturate(round_even(prod_q[k][1]));
+      windowed[k].q = result[SAMPLE_W-1:0];
+      win_clip      = win_clip | result[SAMPLE_W];
+    end
+  end
+
+  // LANE FEED
+  logic              feed_valid;
+  logic              feed_ready;
+  logic [FEED_W-1:0] feed_data;
+  logic              feed_in_ready;
+
+  sgr_fifo #(
+    .WIDTH(FEED_W),
+    .DEPTH(FEED_DEPTH)
+  ) u_feed (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (mul_valid_q),
+    .in_ready_o (feed_in_ready),
+    .in_data_i  ({mul_last_q, windowed}),
+    .out_valid_o(feed_valid),
+    .out_ready_i(feed_ready),
+    .out_data_o (feed_data),
+    .count_o    (feed_count)
+  );
+
+  // FFT LANES
+  logic  [LANES-1:0]             lane_in_ready;
+  logic  [LANES-1:0]             lane_out_valid;
+  cplx_t [LANES-1:0]             lane_out_data;
+  logic  [LANES-1:0][LOOP_W-1:0] lane_out_index;
+  logic  [LANES-1:0]             lane_out_last;
+  logic  [LANES-1:0]             lane_ovf;
+
+  assign feed_ready = lane_in_ready[0];
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    sgr_fft_lane #(
+      .MAX_LOG2(LOOP_W)
+    ) u_lane (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .nlog2_i    (l_log2_q),
+      .scale_i    (scale_q),
+      .in_valid_i (feed_valid),
+      .in_ready_o (lane_in_ready[k]),
+      .in_data_i  (feed_data[k*CPLX_W+:CPLX_W]),
+      .in_last_i  (feed_data[FEED_W-1]),
+      .out_valid_o(lane_out_valid[k]),
+      .out_ready_i(1'b1),
+      .out_data_o (lane_out_data[k]),
+      .out_index_o(lane_out_index[k]),
+      .out_last_o (lane_out_last[k]),
+      .ovf_o      (lane_ovf[k])
+    );
+  end
+
+  // PLANES IN THE LANES
+  logic plane_valid;
+  plane_t plane;
+  logic plane_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] plane_count;  // job_ready_o covers it
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgr_fifo #(
+    .WIDTH($bits(plane_t)),
+    .DEPTH(2)
+  ) u_planes (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (job_valid_i && job_ready_o),
+    .in_ready_o (plane_push_ready),
+    .in_data_i  ({job_buf_i, job_half_i}),
+    .out_valid_o(plane_valid),
+    .out_ready_i(plane_pop),
+    .out_data_o (plane),
+    .count_o    (plane_count)
+  );
+
+  // OUTPUT SIDE
+  logic [GROUP_W-1:0] out_group_q;
+  logic               out_fire;
+  logic               out_plane_last;
+
+  assign out_fire       = lane_out_valid[0];
+  assign out_plane_last = out_fire && lane_out_last[0] && (out_group_q == GROUP_W'(GROUPS - 1));
+  assign plane_pop      = out_plane_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_group_q <= '0;
+    end else if (out_fire && lane_out_last[0]) begin
+      out_group_q <= out_plane_last ? '0 : out_group_q + 1'b1;
+    end
+  end
+
+  // RESULT REGISTER
+  logic                 res_valid_q;
+  cplx_t  [  LANES-1:0] res_data_q;
+  logic   [ LOOP_W-1:0] res_bin_q;
+  logic   [GROUP_W-1:0] res_group_q;
+  logic                 res_last_q;
+  logic                 res_ovf_q;
+  plane_t               res_plane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+      res_ovf_q   <= 1'b0;
+    end else begin
+      res_valid_q <= out_fire;
+      res_ovf_q   <= out_fire && lane_out_last[0] && (|lane_ovf);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_fire) begin
+      res_data_q  <= lane_out_data;
+      res_bin_q   <= lane_out_index[0];
+      res_group_q <= out_group_q;
+      res_last_q  <= out_plane_last;
+      res_plane_q <= plane;
+    end
+  end
+
+  // TDM-MIMO CORRECTION STAGE
+  // The phase correction is not built yet. This register stage is where its
+  // multiply will go, ahead of the in-place write and the power sum.
+  logic                 tdm_valid_q;
+  cplx_t  [  LANES-1:0] tdm_data_q;
+  logic   [ LOOP_W-1:0] tdm_bin_q;
+  logic   [GROUP_W-1:0] tdm_group_q;
+  logic                 tdm_last_q;
+  plane_t               tdm_plane_q;
+  logic   [ BEAT_W-1:0] tdm_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tdm_valid_q <= 1'b0;
+    end else begin
+      tdm_valid_q <= res_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_valid_q) begin
+      tdm_data_q  <= res_data_q;
+      tdm_bin_q   <= res_bin_q;
+      tdm_group_q <= res_group_q;
+      tdm_last_q  <= res_last_q;
+      tdm_plane_q <= res_plane_q;
+      tdm_addr_q  <= BEAT_W'(res_bin_q * ROW_BEATS) + BEAT_W'(res_group_q >> 1);
+    end
+  end
+
+  // IN-PLACE WRITE
+  assign wr_en_o = tdm_valid_q;
+  assign wr_buf_o = tdm_plane_q.buf_idx;
+  assign wr_bank_o = tdm_group_q[0];
+  assign wr_addr_o = tdm_addr_q;
+  assign wr_data_o = tdm_data_q;
+
+  assign res_valid_o = tdm_valid_q;
+  assign res_data_o = tdm_data_q;
+  assign res_bin_o = tdm_bin_q;
+  assign res_first_o = (tdm_group_q == '0);
+  assign res_last_o = tdm_last_q;
+  assign res_half_o = tdm_plane_q.half;
+
+  assign done_o = tdm_valid_q && tdm_last_q;
+  assign done_buf_o = tdm_plane_q.buf_idx;
+
+  // OVERFLOW EVENTS
+  assign ovf_o = (mul_valid_q && win_clip) || res_ovf_q;
+  assign ovf_buf_o = (mul_valid_q && win_clip) ? mul_buf_q : res_plane_q.buf_idx;
+
+  assign idle_o = !in_active_q && !read_q && !word_valid_q && !mul_valid_q && (feed_count == '0) &&
+      !plane_valid && !res_valid_q && !tdm_valid_q;
+
+  // CHECKS
+  `SGR_ASSERT_INIT(groups_even, GROUPS % 2 == 0 && NUM_VCH % 8 == 0)
+  `SGR_ASSERT(feed_never_full, mul_valid_q |-> feed_in_ready)
+  `SGR_ASSERT(lanes_take_together, lane_in_ready == {LANES{lane_in_ready[0]}})
+  `SGR_ASSERT(lanes_give_together, lane_out_valid == {LANES{lane_out_valid[0]}})
+  `SGR_ASSERT(
+      lanes_same_bin,
+      lane_out_valid[0] |-> lane_out_index == {LANES{lane_out_index[0]}} && lane_out_last == {LANES{lane_out_last[0]}})
+  `SGR_ASSERT(output_has_plane, lane_out_valid[0] |-> plane_valid)
+  `SGR_ASSERT(job_handshake_held, job_valid_i && !job_ready_o |=> job_valid_i)
+
+endmodule
