@@ -1,0 +1,6 @@
+// build: rx4
+// pre: python3 $ROOT/dv/unit/range_fft/gen_fft_vectors.py range $BUILD --pairs 2 --max-log2 10
+// plusargs: +vectors=$BUILD +stall=20
+// post: python3 $ROOT/dv/unit/range_fft/check_energy.py $BUILD
+--top-module tb_range_fft
+dv/unit/range_fft/tb_range_fft.sv
