@@ -1,0 +1,51 @@
+BUILDS := default rx4 rx8 range256 range512 list64
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
+SYN_WORK := build/syn
+SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_WORK) \
+	NUM_CORES=$(shell nproc)
+
+FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
+	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
+
+.PHONY: all ci lint test elab mutants mutants-ci model synth pnr format clean
+
+all: ci
+
+# CI
+ci: lint test elab mutants-ci
+
+lint:
+	scripts/lint.sh $(BUILDS)
+
+test:
+	scripts/run_tests.sh
+
+elab:
+	scripts/elab.sh default
+
+mutants:
+	python3 scripts/mutants.py run
+
+mutants-ci:
+	python3 scripts/mutants.py run --units $$(cat dv/mutants/ci_units.txt)
+
+# OUTSIDE CI
+model:
+	bash dv/murphi/run.sh
+
+synth:
+	mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp $(SYN_FLOW) synth
+
+pnr:
+	mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp $(SYN_FLOW) finish
+
+format:
+	verible-verilog-format --inplace $(FORMAT_FLAGS) rtl/*.sv
+
+clean:
+	rm -rf build

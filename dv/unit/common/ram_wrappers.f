@@ -1,0 +1,2 @@
+--top-module tb_sgr_ram
+dv/unit/common/tb_sgr_ram.sv

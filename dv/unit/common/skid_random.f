@@ -1,0 +1,2 @@
+--top-module tb_sgr_skid
+dv/unit/common/tb_sgr_skid.sv

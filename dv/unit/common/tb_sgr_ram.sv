@@ -1,0 +1,146 @@
+module tb_sgr_ram;
+
+  localparam int unsigned WIDTH = 16;
+  localparam int unsigned DEPTH_1P = 40;
+  localparam int unsigned DEPTH_2P = 64;
+  localparam int unsigned CYCLES = 20_000;
+  localparam int unsigned WATCHDOG = 30_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // SINGLE PORT
+  logic                        en;
+  logic                        we;
+  logic [$clog2(DEPTH_1P)-1:0] addr;
+  logic [           WIDTH-1:0] wdata;
+  logic [           WIDTH-1:0] rdata;
+
+  sgr_ram_1p #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH_1P)
+  ) u_ram_1p (
+    .clk_i  (clk),
+    .en_i   (en),
+    .we_i   (we),
+    .addr_i (addr),
+    .wdata_i(wdata),
+    .rdata_o(rdata)
+  );
+
+  // ONE READ AND ONE WRITE PORT
+  logic                        rd_en;
+  logic [$clog2(DEPTH_2P)-1:0] rd_addr;
+  logic [           WIDTH-1:0] rd_data;
+  logic                        wr_en;
+  logic [$clog2(DEPTH_2P)-1:0] wr_addr;
+  logic [           WIDTH-1:0] wr_data;
+
+  sgr_ram_1r1w #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH_2P)
+  ) u_ram_1r1w (
+    .clk_i    (clk),
+    .rd_en_i  (rd_en),
+    .rd_addr_i(rd_addr),
+    .rd_data_o(rd_data),
+    .wr_en_i  (wr_en),
+    .wr_addr_i(wr_addr),
+    .wr_data_i(wr_data)
+  );
+
+  // MODELS
+  // Every word is written once before the random phase, so reads compare
+  // against known contents. A read returns the word as it was before any
+  // write in the same cycle.
+  logic [WIDTH-1:0] model_1p[DEPTH_1P];
+  logic [WIDTH-1:0] model_2p[DEPTH_2P];
+  logic [WIDTH-1:0] expect_1p;
+  logic [WIDTH-1:0] expect_2p;
+  logic checking;
+  int unsigned collisions;
+
+  always @(posedge clk) begin
+    if (en && !we) begin
+      expect_1p <= model_1p[addr];
+    end
+    if (en && we) begin
+      model_1p[addr] <= wdata;
+    end
+    if (rd_en) begin
+      expect_2p <= model_2p[rd_addr];
+    end
+    if (wr_en) begin
+      model_2p[wr_addr] <= wr_data;
+    end
+    if (rd_en && wr_en && rd_addr == wr_addr) begin
+      collisions++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (checking && rdata !== expect_1p) begin
+      $fatal(1, "1p read %h, expected %h", rdata, expect_1p);
+    end
+    if (checking && rd_data !== expect_2p) begin
+      $fatal(1, "1r1w read %h, expected %h", rd_data, expect_2p);
+    end
+  end
+
+  initial begin
+    void'($urandom(32'd1357));
+    checking = 1'b0;
+    {en, we, rd_en, wr_en} = '0;
+    addr = '0;
+    rd_addr = '0;
+    wr_addr = '0;
+    wdata = '0;
+    wr_data = '0;
+
+    // Fill
+    for (int unsigned i = 0; i < DEPTH_2P; i++) begin
+      @(negedge clk);
+      en = (i < DEPTH_1P);
+      we = 1'b1;
+      addr = $bits(addr)'(i % DEPTH_1P);
+      wdata = WIDTH'($urandom);
+      wr_en = 1'b1;
+      wr_addr = $bits(wr_addr)'(i);
+      wr_data = WIDTH'($urandom);
+    end
+    @(negedge clk);
+    {en, we, wr_en} = '0;
+    en = 1'b1;
+    rd_en = 1'b1;
+    @(negedge clk);
+    checking = 1'b1;
+
+    // Random traffic, with idle and write cycles that must hold the read data
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      en = ($urandom_range(3) != 0);
+      we = ($urandom_range(2) == 0);
+      addr = $bits(addr)'($urandom_range(DEPTH_1P - 1));
+      wdata = WIDTH'($urandom);
+      rd_en = ($urandom_range(3) != 0);
+      wr_en = ($urandom_range(1) == 0);
+      rd_addr = $bits(rd_addr)'($urandom_range(DEPTH_2P - 1));
+      wr_addr = ($urandom_range(3) == 0) ? rd_addr : $bits(wr_addr)'($urandom_range(DEPTH_2P - 1));
+      wr_data = WIDTH'($urandom);
+      @(negedge clk);
+    end
+
+    if (collisions == 0) begin
+      $fatal(1, "no read met a write of the same address");
+    end
+    $display("%0d same-address read and write cycles", collisions);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED watchdog after %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+endmodule

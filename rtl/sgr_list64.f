@@ -1,0 +1,2 @@
++define+SGR_LIST_DEPTH=64
+-f rtl/sgr_default.f

@@ -1,0 +1,273 @@
+// Single-port RAM with a one-cycle registered read.
+`include "sgr_assert.svh"
+
+module sgr_ram_1p #(
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 1024,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk_i,
+  input  logic              en_i,
+  input  logic              we_i,
+  input  logic [ADDR_W-1:0] addr_i,
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o   // data of the last enabled read, held
+);
+
+`ifdef SYNTHESIS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = WIDTH * DEPTH > FLOP_MAX_BITS;
+
+  // MACRO CHOICE
+  // Candidates are ASAP7 fakeram macros (single port, no write mask), in the
+  // order of the instance case below. Every array takes the one with the
+  // smallest footprint after tiling, each macro counted with a 2 um halo.
+  // Liberty area is not used because it is the same per bit for every macro.
+  localparam int unsigned NUM_KINDS = 8;
+  localparam int unsigned HALO_NM = 2000;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0: return 256;  // fakeram7_256x256
+      1: return 256;  // fakeram_256x128
+      2: return 256;  // fakeram_256x64
+      3: return 256;  // fakeram7_256x32
+      4: return 256;  // fakeram7_256x34
+      5: return 2048;  // fakeram7_2048x39
+      6: return 64;  // fakeram7_64x256
+      default: return 512;  // fakeram_512x8
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(int unsigned kind);
+    case (kind)
+      0: return 256;
+      1: return 128;
+      2: return 64;
+      3: return 32;
+      4: return 34;
+      5: return 39;
+      6: return 256;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic longint unsigned kind_footprint(int unsigned kind);  // nm^2 with halo
+    longint unsigned size_x;
+    longint unsigned size_y;
+    case (kind)
+      0: {size_x, size_y} = {64'd33250, 64'd84000};
+      1: {size_x, size_y} = {64'd16720, 64'd84000};
+      2: {size_x, size_y} = {64'd16720, 64'd42000};
+      3: {size_x, size_y} = {64'd8360, 64'd42000};
+      4: {size_x, size_y} = {64'd8930, 64'd42000};
+      5: {size_x, size_y} = {64'd20330, 64'd166600};
+      6: {size_x, size_y} = {64'd33250, 64'd46800};
+      default: {size_x, size_y} = {64'd4180, 64'd42000};
+    endcase
+    return (size_x + 2 * HALO_NM) * (size_y + 2 * HALO_NM);
+  endfunction
+
+  function automatic int unsigned best_kind();
+    longint unsigned best_area = '1;
+    int unsigned best = 0;
+    for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
+      longint unsigned cols = longint'((WIDTH + kind_width(kind) - 1) / kind_width(kind));
+      longint unsigned rows = longint'((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
+      longint unsigned area = cols * rows * kind_footprint(kind);
+      if (area < best_area) begin
+        best_area = area;
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (!USE_MACRO) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+      if (en_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macros
+`ifdef SYNTHESIS
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned MACRO_DEPTH = kind_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = kind_width(KIND);
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    // ADDRESS SPLIT
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [ROW_W-1:0] row;
+
+    if (ROWS > 1) begin : g_rows
+      assign macro_addr = addr_i[MACRO_ADDR_W-1:0];
+      assign row = addr_i[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign macro_addr = MACRO_ADDR_W'(addr_i);
+      assign row = '0;
+    end
+
+    logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
+    logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata_rows;
+
+    assign wdata_wide = (COLS * MACRO_WIDTH)'(wdata_i);
+
+    // MACRO ARRAY
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = en_i && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [MACRO_WIDTH-1:0] wd;
+        logic [MACRO_WIDTH-1:0] rd;
+
+        assign wd = wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
+        assign rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
+
+        case (KIND)
+          0: begin : g_m
+            fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          1: begin : g_m
+            fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          2: begin : g_m
+            fakeram_256x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          3: begin : g_m
+            fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          4: begin : g_m
+            fakeram7_256x34 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          5: begin : g_m
+            fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          6: begin : g_m
+            fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          7: begin : g_m
+            fakeram_512x8 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    // READ HOLD
+    // A macro drives its output on every enabled cycle, writes included,
+    // and leaves it undefined when idle. The output is therefore taken from
+    // the macro only in the cycle after a read and from a hold register
+    // afterwards.
+    logic read_q;
+    logic [ROW_W-1:0] row_q;
+    logic [WIDTH-1:0] hold_q;
+    logic [WIDTH-1:0] macro_rdata;
+
+    assign macro_rdata = rdata_rows[row_q][WIDTH-1:0];
+
+    always_ff @(posedge clk_i) begin
+      read_q <= en_i && !we_i;
+      if (en_i && !we_i) begin
+        row_q <= row;
+      end
+      if (read_q) begin
+        hold_q <= macro_rdata;
+      end
+    end
+
+    assign rdata_o = read_q ? macro_rdata : hold_q;
+`endif
+  end
+
+  // CHECKS
+`ifndef SYNTHESIS
+  // Checks start after the first clock edge because the wrapper has no
+  // reset and the enables may be unknown before the user logic is reset.
+  logic check_en;
+
+  initial begin
+    check_en = 1'b0;
+    @(posedge clk_i);
+    check_en = 1'b1;
+  end
+`endif
+
+  `SGR_ASSERT_INIT(depth_legal, DEPTH >= 2 && WIDTH >= 1)
+  `SGR_ASSERT_CLK(addr_in_range, en_i |-> 32'(addr_i) < DEPTH, clk_i, check_en)
+  `SGR_ASSERT_CLK(enable_known, !$isunknown(en_i), clk_i, check_en)
+
+endmodule

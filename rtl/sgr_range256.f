@@ -1,0 +1,2 @@
++define+SGR_RANGE_MAX=256
+-f rtl/sgr_default.f

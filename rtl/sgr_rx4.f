@@ -1,0 +1,2 @@
++define+SGR_NUM_RX=4
+-f rtl/sgr_default.f

@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WORK = ROOT / "build/mutants"
+SEED = 20261220
+UNITS = ["ingress", "repair", "range_fft", "cube_writer", "mem_port", "doppler",
+         "cfar", "det_list", "angle", "pcloud", "ctrl"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
+HEADER = ("# Deliberate test bugs: every row is a one-line fault that the runner plants\n"
+          "# in a copy of rtl/ to show that its test catches it. None of them belongs\n"
+          "# in the design.\n")
+
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|count|ptr|busy|done|start|last|grant|req|ack|full|empty|"
+    r"fire|pending|owner|credit|watermark|phase|_cnt")
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|localparam|parameter|input|output|typedef|module|endmodule|import|"
+    r"logic|wire|reg|int|genvar|function|endfunction|case|endcase|default:|end|begin|"
+    r"always|assert|cover|\)|\()")
+
+# FAULT OPERATORS
+# Each takes the text right of the assignment and returns it changed, or None.
+def swap_equality(rhs):
+    match = re.search(r"==|!=", rhs)
+    if not match:
+        return None
+    new = "!=" if match.group() == "==" else "=="
+    return rhs[:match.start()] + new + rhs[match.end():]
+
+
+def swap_less(rhs):
+    match = re.search(r"(?<![<>=!])(<=|<|>=|>)(?![<>=])", rhs)
+    if not match:
+        return None
+    new = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group()]
+    return rhs[:match.start()] + new + rhs[match.end():]
+
+
+def swap_plus(rhs):
+    match = re.search(r"(?<![+\-\[:'])([+\-])(?![+\-:=])", rhs)
+    if not match:
+        return None
+    new = "-" if match.group() == "+" else "+"
+    return rhs[:match.start()] + new + rhs[match.end():]
+
+
+def swap_and(rhs):
+    match = re.search(r"&&|\|\||(?<![&|])[&|](?![&|])", rhs)
+    if not match:
+        return None
+    new = {"&&": "||", "||": "&&", "&": "|", "|": "&"}[match.group()]
+    return rhs[:match.start()] + new + rhs[match.end():]
+
+
+def invert_condition(rhs):
+    match = re.match(r"(\s*(?:else\s+)?if\s*)\((.*)\)(\s*begin\s*)?$", rhs)
+    if not match:
+        return None
+    return f"{match.group(1)}(!({match.group(2)})){match.group(3) or ''}"
+
+
+def flip_constant(rhs):
+    match = re.search(r"1'b[01]|'[01]\b", rhs)
+    if not match:
+        return None
+    old = match.group()
+    new = old[:-1] + ("1" if old[-1] == "0" else "0")
+    return rhs[:match.start()] + new + rhs[match.end():]
+
+
+def drop_term(rhs):
+    match = re.search(r"\s*(&&|\|\||[+\-&|^])\s*(!?[\w.]+(\[[^\]]*\])?)(?=\s*[;),])", rhs)
+    if not match or match.group(1) in "+-" and match.group(2).isdigit():
+        return None
+    return rhs[:match.start()] + rhs[match.end():]
+
+
+OPERATORS = [swap_equality, swap_less, swap_plus, swap_and, invert_condition,
+             flip_constant, drop_term]
+
+
+def split_assignment(text):
+    """Split a statement into its target and the expression that may change."""
+    if re.match(r"\s*(else\s+)?if\s*\(", text):
+        return "", text
+    match = re.match(r"(\s*(assign\s+)?[\w.\[\]:+\- ]+?\s*(<=|=)\s*)(.*)$", text)
+    if match:
+        return match.group(1), match.group(4)
+    return None, None
+
+
+def mutations(text):
+    head, rhs = split_assignment(text)
+    if rhs is None:
+        return []
+    found = []
+    for operator in OPERATORS:
+        new = operator(rhs)
+        if new is not None and new != rhs:
+            found.append(head + new)
+    return found
+
+
+# CANDIDATE LINES
+def unit_files():
+    files = []
+    for path in sorted((ROOT / "rtl").glob("sgr_*.sv")):
+        for unit in UNITS:
+            if path.stem == f"sgr_{unit}" or path.stem.startswith(f"sgr_{unit}_"):
+                files.append((unit, path))
+    return files
+
+
+def candidates():
+    control, datapath = [], []
+    for unit, path in unit_files():
+        in_logic = False
+        in_reset = False
+        depth = 0
+        reset_depth = 0
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0].rstrip()
+            if re.match(r"\s*(always_ff|always_comb)\b", code):
+                in_logic = True
+                depth = 0
+            if in_logic:
+                depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            # Reset branches and their constant values are left alone.
+            if "rst_ni" in code:
+                in_reset = True
+                reset_depth = depth
+                continue
+            if in_reset and (depth < reset_depth or
+                             (depth == reset_depth and re.match(r"\s*end\b", code))):
+                in_reset = False
+                continue
+            if in_reset:
+                continue
+            is_assign = re.match(r"\s*assign\b", code) is not None
+            logic_line = in_logic or is_assign
+            if in_logic and depth <= 0 and re.search(r"\bend\b", code):
+                in_logic = False
+            if not logic_line or not code.strip() or "SGR_" in code:
+                continue
+            if SKIP_LINE.match(code) and not re.match(r"\s*(else\s+)?if\b|\s*assign\b", code):
+                continue
+            if not code.rstrip().endswith((";", "begin", ")")) or not mutations(code):
+                continue
+            row = (unit, str(path.relative_to(ROOT)), number, code)
+            if in_logic and CONTROL_WORDS.search(code):
+                control.append(row)
+            else:
+                datapath.append(row)
+    return control, datapath
+
+
+def random_source(seed):
+    path = WORK / f"random_source_{seed}"
+    WORK.mkdir(parents=True, exist_ok=True)
+    if not path.exists():
+        blocks = (hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(1 << 15))
+        path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuf_pick(rows, count, seed):
+    if count <= 0 or not rows:
+        return []
+    lines = [f"{index}" for index in range(len(rows))]
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={random_source(seed)}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [rows[int(index)] for index in result.stdout.split()]
+
+
+def catching_test(unit):
+    tests = sorted((ROOT / "dv/unit" / unit).glob("*.f")) if (ROOT / "dv/unit" / unit).is_dir() else []
+    tests = [t for t in tests if "--top-module" in t.read_text()]
+    return str(tests[0].relative_to(ROOT)) if tests else "-"
+
+
+# TABLE
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for text in TABLE.read_text().splitlines():
+        if not text or text.startswith("#") or text.startswith("id\t"):
+            continue
+        rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w") as table:
+        table.write(HEADER)
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            table.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    control, datapath = candidates()
+    control = [row for row in control if (row[1], row[2]) not in taken]
+    datapath = [row for row in datapath if (row[1], row[2]) not in taken]
+    seed = SEED + len(rows)
+    picked = shuf_pick(control, count // 2, seed) + shuf_pick(datapath, count - count // 2, seed + 1)
+    chooser = random.Random(seed)
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for unit, file, line, code in picked:
+        new = chooser.choice(mutations(code))
+        rows.append({"id": next_id, "unit": unit, "file": file, "line": line,
+                     "old": code.strip(), "new": new.strip(), "test": catching_test(unit)})
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picked)} rows ({len(control)} control and {len(datapath)} datapath "
+          f"candidates), table has {len(rows)}")
+
+
+# RUN
+def run_one(row):
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    target = tree / row["file"]
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        return row, "line gone"
+    if row["test"] == "-":
+        return row, "no test"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    env = dict(os.environ, RTL_ROOT=str((tree / "rtl").relative_to(ROOT)),
+               BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1")
+    result = subprocess.run(["scripts/run_test.sh", row["test"]], cwd=ROOT, env=env,
+                            capture_output=True, text=True)
+    (tree / "run.log").write_text(result.stdout + result.stderr)
+    return row, {0: "survived", 1: "killed", 2: "build error"}.get(result.returncode, "killed")
+
+
+def run(units):
+    rows = [row for row in read_table() if units is None or row["unit"] in units]
+    if not rows:
+        print("mutants: no row selected")
+        return 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
+        results = list(pool.map(run_one, rows))
+    tally = {}
+    for row, outcome in results:
+        tally[outcome] = tally.get(outcome, 0) + 1
+        print(f"{outcome:12} {row['id']:>3} {row['file']}:{row['line']}  {row['test']}")
+    print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())))
+    return 0 if set(tally) == {"killed"} else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description="one-line RTL faults and their catching tests")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows to the table")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = commands.add_parser("run", help="apply each row to a copy of rtl/ and run its test")
+    run_parser.add_argument("--unit", "--units", dest="units", nargs="*", action="extend")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count)
+        return 0
+    return run(args.units)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+cd "$ROOT"
+
+test_file=${1:?usage: run_test.sh <test.f>}
+name=$(basename "$test_file" .f)
+rtl_root=${RTL_ROOT:-rtl}
+BUILD=$ROOT/${BUILD_ROOT:-build/test}/$name
+export ROOT BUILD
+
+# Status 1 is a failed test and 2 a build error, which the mutant runner does
+# not count as a kill.
+fail() {
+  echo "FAIL $test_file ($1)"
+  exit "${2:-1}"
+}
+
+# Values of one "// key:" line kind, joined
+directive() {
+  sed -n "s#^[[:space:]]*//[[:space:]]*$1:[[:space:]]*##p" "$test_file"
+}
+
+[[ -f $test_file ]] || fail "no such file"
+rm -rf "$BUILD"
+mkdir -p "$BUILD"
+
+# BUILD LIST
+# Nested lists are inlined and every rtl/ path is moved to RTL_ROOT, so that
+# a copied tree can stand in for rtl/.
+build=$(directive build | head -n 1)
+build_list=$rtl_root/sgr_${build:-default}.f
+
+flatten() {
+  local line
+  while read -r line || [[ -n $line ]]; do
+    line=${line//+incdir+rtl/+incdir+$rtl_root}
+    line=$(sed -E "s#(^|[[:space:]])rtl/#\\1$rtl_root/#g" <<<"$line")
+    if [[ $line =~ ^-f[[:space:]]+(.*)$ ]]; then
+      flatten <"${BASH_REMATCH[1]}"
+    else
+      echo "$line"
+    fi
+  done
+}
+
+[[ -f $build_list ]] || fail "no build list $build_list" 2
+sources=$(flatten <"$build_list")
+
+# COMPILE
+# Tests with the same sources, build list and RTL tree share one model. The
+# lock keeps two of them from building it at the same time.
+key=$( (echo "$sources"; grep -v '^[[:space:]]*//' "$test_file") | sha1sum | cut -c1-12)
+obj=$ROOT/${BUILD_ROOT:-build/test}/obj/$key
+mkdir -p "$obj"
+(
+  flock 9
+  echo "$sources" >"$obj/rtl.f"
+  verilator --binary --timing --assert -Wno-fatal \
+    --x-initial unique --x-assign unique \
+    -j "${BUILD_JOBS:-$(nproc)}" \
+    -I"$rtl_root" -f "$obj/rtl.f" -f "$test_file" \
+    --Mdir "$obj" -o sim
+) 9>"$obj.lock" >"$BUILD/build.log" 2>&1 || fail "build error, see $BUILD/build.log" 2
+
+# RUN
+while read -r command; do
+  [[ -n $command ]] || continue
+  bash -c "$command" >>"$BUILD/pre.log" 2>&1 || fail "pre command failed: $command"
+done < <(directive pre)
+
+plusargs=$(directive plusargs | tr '\n' ' ')
+plusargs=${plusargs//\$BUILD/$BUILD}
+plusargs=${plusargs//\$ROOT/$ROOT}
+
+# The simulation runs in the test's build folder, so files that it writes stay
+# out of the work tree.
+# shellcheck disable=SC2086
+(cd "$BUILD" && timeout "${TEST_TIMEOUT:-1800}" "$obj/sim" +verilator+rand+reset+2 $plusargs \
+  </dev/null >"$BUILD/sim.log" 2>&1)
+status=$?
+
+[[ $status -eq 0 ]] || fail "simulation exit $status, see $BUILD/sim.log"
+grep -q '%Error' "$BUILD/sim.log" && fail "%Error in $BUILD/sim.log"
+grep -q 'TEST FAILED' "$BUILD/sim.log" && fail "TEST FAILED in $BUILD/sim.log"
+grep -q 'TEST PASSED' "$BUILD/sim.log" || fail "no TEST PASSED in $BUILD/sim.log"
+
+while read -r command; do
+  [[ -n $command ]] || continue
+  bash -c "$command" >>"$BUILD/post.log" 2>&1 || fail "post command failed: $command"
+done < <(directive post)
+
+echo "PASS $test_file"

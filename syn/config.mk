@@ -1,0 +1,37 @@
+SGR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# SGR_TOP picks a block and SGR_BUILD the build list whose defines it takes.
+SGR_TOP ?= sgr_top
+SGR_BUILD ?= default
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = $(SGR_TOP)
+export DESIGN_NICKNAME = $(SGR_TOP)_$(SGR_BUILD)
+export VERILOG_FILES = $(addprefix $(SGR_ROOT)/,$(filter %.sv,$(shell cat $(SGR_ROOT)/rtl/sgr_default.f)))
+export VERILOG_INCLUDE_DIRS = $(SGR_ROOT)/rtl
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(shell cat $(SGR_ROOT)/rtl/sgr_$(SGR_BUILD).f)))
+export SDC_FILE = $(SGR_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# RAM MACROS
+export ADDITIONAL_LEFS = $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
+                         $(wildcard $(PLATFORM_DIR)/lef/fakeregfile*.lef)
+export ADDITIONAL_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib) \
+                         $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

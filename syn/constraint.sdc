@@ -1,0 +1,23 @@
+current_design $::env(DESIGN_NAME)
+
+# CLOCK
+# ASAP7 Liberty times are in picoseconds. 2778 ps is 360 MHz.
+set clk_period 2778
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# PORT DELAYS
+set in_max [expr {0.30 * $clk_period}]
+set in_min [expr {0.05 * $clk_period}]
+set out_max [expr {0.30 * $clk_period}]
+set out_min [expr {0.00 * $clk_period}]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $in_max -clock clk $data_inputs
+set_input_delay -min $in_min -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# RESET
+# At the top, rst_ni only clears the reset synchronizer, so the port has no
+# timed path. The synchronized reset keeps its recovery and removal checks.
+set_false_path -from [get_ports rst_ni]
