@@ -11,7 +11,9 @@ module sgr_ctrl
   input  logic [APB_ADDR_W-1:0]                          paddr_i,
   input  logic [APB_DATA_W-1:0]                          pwdata_i,
   input  logic [3:0]                                     pstrb_i,
-  input  logic [2:0]                                     pprot_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [2:0]                                     pprot_i,  // ignored by the register file
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [APB_DATA_W-1:0]                          prdata_o,
   output logic                                           pready_o,
   output logic                                           pslverr_o,
@@ -91,27 +93,201 @@ module sgr_ctrl
   output logic [15:0]                                    map_data_o
 );
 
-  assign prdata_o = '0;
-  assign pready_o = '0;
-  assign pslverr_o = '0;
-  assign irq_o = '0;
-  assign frame_grant_o = '0;
-  assign frame_slot_o = '0;
-  assign frame_num_o = '0;
-  assign frame_prof_o = '0;
-  assign ctx_o = '0;
-  assign slot_err_o = '0;
-  assign slot_sat_o = '0;
-  assign dop_done_o = '0;
-  assign wm_o = '0;
-  assign dop_frame_valid_o = '0;
-  assign dop_frame_slot_o = '0;
-  assign ring_base_o = '0;
-  assign ring_size_o = '0;
-  assign ring_rd_ptr_o = '0;
-  assign rwin_data_o = '0;
-  assign dwin_data_o = '0;
-  assign cal_data_o = '0;
-  assign map_data_o = '0;
+  `include "sgr_assert.svh"
+
+  localparam int unsigned INDEX_W = (RANGE_W > VCH_W) ? RANGE_W : VCH_W;
+
+  // CONFIGURATION
+  logic        enable;
+  logic        commit;
+  logic        config_valid;
+  profile_t    staging;
+  profile_t    committed;
+  addr_t [1:0] cube_base;
+  logic [31:0] cube_size;
+  addr_t [1:0] power_base;
+  logic [31:0] power_size;
+
+  // SEQUENCER EVENTS
+  slot_state_e [1:0]  slot_state;
+  logic               refuse;
+  logic [2:0]         refuse_reason;
+  logic [FRAME_W-1:0] done_frame;
+  logic               idle;
+
+  // TABLE ACCESS
+  logic               table_en;
+  logic               table_write;
+  logic [1:0]         table_id;
+  logic               table_bank;
+  logic [INDEX_W-1:0] table_index;
+  logic [31:0]        table_wdata;
+  logic [31:0]        table_rdata;
+  logic               table_locked;
+
+  assign idle = (slot_state[0] == SLOT_FREE) && (slot_state[1] == SLOT_FREE) && !ingress_busy_i
+             && mem_idle_i;
+
+  sgr_ctrl_apb u_apb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .psel_i           (psel_i),
+    .penable_i        (penable_i),
+    .pwrite_i         (pwrite_i),
+    .paddr_i          (paddr_i),
+    .pwdata_i         (pwdata_i),
+    .pstrb_i          (pstrb_i),
+    .prdata_o         (prdata_o),
+    .pready_o         (pready_o),
+    .pslverr_o        (pslverr_o),
+    .irq_o            (irq_o),
+    .enable_o         (enable),
+    .commit_o         (commit),
+    .staging_o        (staging),
+    .committed_o      (committed),
+    .cube_base_o      (cube_base),
+    .cube_size_o      (cube_size),
+    .power_base_o     (power_base),
+    .power_size_o     (power_size),
+    .ring_base_o      (ring_base_o),
+    .ring_size_o      (ring_size_o),
+    .ring_rd_ptr_o    (ring_rd_ptr_o),
+    .slot_state_i     (slot_state),
+    .idle_i           (idle),
+    .grant_i          (frame_grant_o),
+    .grant_num_i      (frame_num_o),
+    .refuse_i         (refuse),
+    .refuse_reason_i  (refuse_reason),
+    .abort_i          (frame_abort_i),
+    .done_i           (hdr_done_i),
+    .done_frame_i     (done_frame),
+    .err_valid_i      (err_valid_i),
+    .err_flags_i      (err_flags_i),
+    .frame_end_i      (frame_end_i),
+    .frame_end_sat_i  (frame_end_sat_i),
+    .ring_wr_ptr_i    (ring_wr_ptr_i),
+    .ring_full_i      (ring_full_i),
+    .ingress_busy_i   (ingress_busy_i),
+    .sat_count_i      (sat_count_i),
+    .mem_err_valid_i  (mem_err_valid_i),
+    .mem_err_write_i  (mem_err_write_i),
+    .mem_err_client_i (mem_err_client_i),
+    .mem_err_resp_i   (mem_err_resp_i),
+    .mem_err_addr_i   (mem_err_addr_i),
+    .mem_stat_beats_i (mem_stat_beats_i),
+    .mem_stat_bursts_i(mem_stat_bursts_i),
+    .mem_stat_active_i(mem_stat_active_i),
+    .table_en_o       (table_en),
+    .table_write_o    (table_write),
+    .table_id_o       (table_id),
+    .table_bank_o     (table_bank),
+    .table_index_o    (table_index),
+    .table_wdata_o    (table_wdata),
+    .table_rdata_i    (table_rdata),
+    .table_locked_i   (table_locked)
+  );
+
+  sgr_ctrl_check u_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .commit_i          (commit),
+    .staging_i         (staging),
+    .committed_n_log2_i(committed.n_log2),
+    .committed_l_log2_i(committed.l_log2),
+    .cube_base_i       (cube_base),
+    .cube_size_i       (cube_size),
+    .power_base_i      (power_base),
+    .power_size_i      (power_size),
+    .ring_base_i       (ring_base_o),
+    .ring_size_i       (ring_size_o),
+    .valid_o           (config_valid)
+  );
+
+  sgr_ctrl_seq u_seq (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .enable_i          (enable),
+    .config_valid_i    (config_valid),
+    .committed_i       (committed),
+    .cube_base_i       (cube_base),
+    .power_base_i      (power_base),
+    .frame_start_i     (frame_start_i),
+    .frame_grant_o     (frame_grant_o),
+    .frame_slot_o      (frame_slot_o),
+    .frame_num_o       (frame_num_o),
+    .frame_prof_o      (frame_prof_o),
+    .refuse_o          (refuse),
+    .refuse_reason_o   (refuse_reason),
+    .frame_abort_i     (frame_abort_i),
+    .frame_abort_slot_i(frame_abort_slot_i),
+    .frame_end_i       (frame_end_i),
+    .frame_end_slot_i  (frame_end_slot_i),
+    .frame_end_sat_i   (frame_end_sat_i),
+    .front_done_i      (front_done_i),
+    .front_done_slot_i (front_done_slot_i),
+    .abort_done_i      (abort_done_i),
+    .abort_done_slot_i (abort_done_slot_i),
+    .dop_frame_valid_o (dop_frame_valid_o),
+    .dop_frame_ready_i (dop_frame_ready_i),
+    .dop_frame_slot_o  (dop_frame_slot_o),
+    .wm_valid_i        (wm_valid_i),
+    .wm_slot_i         (wm_slot_i),
+    .wm_count_i        (wm_count_i),
+    .snap_done_i       (snap_done_i),
+    .snap_done_slot_i  (snap_done_slot_i),
+    .hdr_done_i        (hdr_done_i),
+    .hdr_done_slot_i   (hdr_done_slot_i),
+    .done_frame_o      (done_frame),
+    .err_valid_i       (err_valid_i),
+    .err_slot_i        (err_slot_i),
+    .err_flags_i       (err_flags_i),
+    .slot_state_o      (slot_state),
+    .ctx_o             (ctx_o),
+    .slot_err_o        (slot_err_o),
+    .slot_sat_o        (slot_sat_o),
+    .dop_done_o        (dop_done_o),
+    .wm_o              (wm_o)
+  );
+
+  sgr_ctrl_tables u_tables (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_state_i(slot_state),
+    .ctx_i       (ctx_o),
+    .apb_en_i    (table_en),
+    .apb_write_i (table_write),
+    .apb_table_i (table_id),
+    .apb_bank_i  (table_bank),
+    .apb_index_i (table_index),
+    .apb_wdata_i (table_wdata),
+    .apb_rdata_o (table_rdata),
+    .apb_locked_o(table_locked),
+    .rwin_rd_en_i(rwin_rd_en_i),
+    .rwin_bank_i (rwin_bank_i),
+    .rwin_addr_i (rwin_addr_i),
+    .rwin_data_o (rwin_data_o),
+    .dwin_rd_en_i(dwin_rd_en_i),
+    .dwin_bank_i (dwin_bank_i),
+    .dwin_addr_i (dwin_addr_i),
+    .dwin_data_o (dwin_data_o),
+    .cal_rd_en_i (cal_rd_en_i),
+    .cal_bank_i  (cal_bank_i),
+    .cal_addr_i  (cal_addr_i),
+    .cal_data_o  (cal_data_o),
+    .map_rd_en_i (map_rd_en_i),
+    .map_bank_i  (map_bank_i),
+    .map_addr_i  (map_addr_i),
+    .map_data_o  (map_data_o)
+  );
+
+  // ASSERTIONS
+  // The region check trails region writes by two cycles, which a grant must never see.
+  logic [5*AXI_ADDR_W+3*32-1:0] regions;
+
+  assign regions = {cube_base, cube_size, power_base, power_size, ring_base_o, ring_size_o};
+
+  `SGR_ASSERT(regions_settled, frame_grant_o |-> $stable(regions) && $past($stable(regions)))
+  `SGR_ASSERT_KNOWN(frame_grant_known, frame_grant_o)
+  `SGR_ASSERT_KNOWN(irq_known, irq_o)
 
 endmodule

@@ -1,0 +1,5 @@
+// build: list64
+// plusargs: +test=grant
+--top-module tb_ctrl
++incdir+dv/unit/ctrl
+dv/unit/ctrl/tb_ctrl.sv
