@@ -1,49 +1,443 @@
 // Tile buffers and burst generation for the range-major cube.
+`include "sgr_assert.svh"
+
 module sgr_cube_writer
   import sgr_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  frame_ctx_t [1:0]  ctx_i,
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  frame_ctx_t [        1:0] ctx_i,
   // RANGE BINS
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  bin_beat_t         in_i,
+  input  logic                     in_valid_i,
+  output logic                     in_ready_o,
+  input  bin_beat_t                in_i,
   // ABORT OF A FRAME
-  input  logic              abort_i,
-  input  logic              abort_slot_i,
-  input  logic [FRAME_W-1:0] abort_frame_i,
+  input  logic                     abort_i,
+  input  logic                     abort_slot_i,
+  input  logic       [FRAME_W-1:0] abort_frame_i,
   // MEMORY PORT WRITE CLIENT
-  output logic              wr_req_valid_o,
-  input  logic              wr_req_ready_i,
-  output wr_req_t           wr_req_o,
-  output beat_t             wr_data_o,
-  output strb_t             wr_strb_o,
-  input  logic              wr_data_pop_i,
-  input  logic              wr_done_i,
-  input  logic              wr_err_i,
+  output logic                     wr_req_valid_o,
+  input  logic                     wr_req_ready_i,
+  output wr_req_t                  wr_req_o,
+  output beat_t                    wr_data_o,
+  output strb_t                    wr_strb_o,
+  input  logic                     wr_data_pop_i,
+  input  logic                     wr_done_i,
+  input  logic                     wr_err_i,
   // COMPLETION
-  output logic              front_done_o,
-  output logic              front_done_slot_o,
-  output logic              abort_done_o,
-  output logic              abort_done_slot_o,
+  output logic                     front_done_o,
+  output logic                     front_done_slot_o,
+  output logic                     abort_done_o,
+  output logic                     abort_done_slot_o,
   // FRAME ERRORS
-  output logic              err_valid_o,
-  output logic              err_slot_o,
-  output err_flags_t        err_flags_o
+  output logic                     err_valid_o,
+  output logic                     err_slot_o,
+  output err_flags_t               err_flags_o
 );
 
-  assign in_ready_o = '0;
-  assign wr_req_valid_o = '0;
-  assign wr_req_o = '0;
-  assign wr_data_o = '0;
-  assign wr_strb_o = '0;
-  assign front_done_o = '0;
-  assign front_done_slot_o = '0;
-  assign abort_done_o = '0;
-  assign abort_done_slot_o = '0;
-  assign err_valid_o = '0;
-  assign err_slot_o = '0;
-  assign err_flags_o = '0;
+  localparam int unsigned TILE_W = $clog2(TILE_CHIRPS);
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned WORD_W = 64;  // two samples, the ECC granule
+  localparam int unsigned BEATS_PER_BIN = 8;
+  localparam int unsigned BEAT_W = 3;
+  localparam int unsigned TILE_ADDR_W = RANGE_W + BEAT_W;  // bin and beat in a tile
+  localparam int unsigned TILE_DEPTH = RANGE_MAX * BEATS_PER_BIN;
+  localparam int unsigned TILE_NUM_W = CHIRP_W - TILE_W;
+  localparam int unsigned MAX_OUT = 32;  // bursts accepted and not yet done
+  localparam int unsigned OUT_W = $clog2(MAX_OUT) + 1;
+  localparam int unsigned BIN_BYTES_W = $clog2(NUM_VCH * 4) + 1;
+
+  typedef enum logic [1:0] {
+    TileEmpty   = 2'd0,
+    TileFilling = 2'd1,
+    TileFull    = 2'd2
+  } tile_state_e;
+
+  typedef struct packed {
+    logic                  slot;
+    logic [FRAME_W-1:0]    frame;
+    logic [TILE_NUM_W-1:0] number;  // tile of the frame
+    logic [NLOG2_W-1:0]    n_log2;
+    logic                  last;    // last tile of the frame
+  } tile_tag_t;
+
+  // TILE STATE
+  tile_state_e [1:0] tile_state_q, tile_state_d;
+  tile_tag_t [1:0] tile_tag_q, tile_tag_d;
+  logic [1:0] tile_abort_q, tile_abort_d;
+  logic [1:0] tile_req_done_q, tile_req_done_d;
+  logic [1:0][RANGE_W:0] tile_req_count_q, tile_req_count_d;
+  logic fill_q, fill_d;  // tile being filled
+  logic req_tile_q, req_tile_d;  // tile whose bursts are requested
+  logic data_tile_q, data_tile_d;  // tile whose beats are popped
+  logic [TILE_ADDR_W:0] data_ptr_q, data_ptr_d;
+  logic primed_q, primed_d;  // RAM output holds beat data_ptr_q
+
+  // ABORTS SEEN, PER SLOT
+  logic [1:0]              abort_valid_q;
+  logic [1:0][FRAME_W-1:0] abort_num_q;
+  logic [1:0] abort_pend_q, abort_pend_d;
+
+  // INPUT
+  logic                   accept;
+  logic                   discard;
+  logic                   write;
+  logic [     TILE_W-1:0] chirp_in_tile;
+  logic [            4:0] word;  // 32 two-sample words per bin and tile
+  logic [            1:0] write_bank;
+  logic [TILE_ADDR_W-1:0] write_addr;
+  logic                   tile_complete;
+
+  assign in_ready_o = tile_state_q[fill_q] != TileFull;
+  assign accept = in_valid_i && in_ready_o;
+  assign discard = (abort_valid_q[in_i.desc.slot] && abort_num_q[in_i.desc.slot] == in_i.desc.frame) ||
+      (abort_i && abort_slot_i == in_i.desc.slot && abort_frame_i == in_i.desc.frame);
+  assign write = accept && !discard;
+  assign chirp_in_tile = in_i.desc.chirp[TILE_W-1:0];
+  assign word = {chirp_in_tile, in_i.pair};
+  assign write_bank = word[1:0];
+  assign write_addr = {in_i.bin, word[4:2]};
+  assign tile_complete = write && in_i.last && chirp_in_tile == TILE_W'(TILE_CHIRPS - 1);
+
+  // REQUESTS
+  logic  req_hold_q;
+  logic  addr_ok_q;
+  addr_t req_addr_q;
+  addr_t plane_bytes_q;
+  logic  can_issue;
+  logic  req_accept;
+  logic  req_last;
+  logic  req_slot;
+  logic [1:0][OUT_W-1:0] out_q, out_d;
+  logic [OUT_W:0] out_total;
+  logic older_slot_q, older_slot_d;
+  logic             done_slot;
+  logic [RANGE_W:0] req_n;
+
+  assign req_slot = tile_tag_q[req_tile_q].slot;
+  assign req_n = (RANGE_W + 1)'(1) << tile_tag_q[req_tile_q].n_log2;
+  assign out_total = (OUT_W + 1)'(out_q[0]) + (OUT_W + 1)'(out_q[1]);
+  assign can_issue = tile_state_q[req_tile_q] == TileFull && !tile_abort_q[req_tile_q] &&
+      !tile_req_done_q[req_tile_q] && addr_ok_q && (req_tile_q != data_tile_q || primed_q) &&
+      out_total < (OUT_W + 1)'(MAX_OUT);
+  assign wr_req_valid_o = can_issue || req_hold_q;
+  assign req_accept = wr_req_valid_o && wr_req_ready_i;
+  assign req_last = tile_req_count_q[req_tile_q] == req_n - 1'b1;
+  assign wr_req_o.addr = req_addr_q;
+  assign wr_req_o.len = BURST_LEN_W'(BEATS_PER_BIN - 1);
+
+  // DATA
+  logic [TILE_ADDR_W:0]                              data_next;
+  logic [TILE_ADDR_W:0]                              data_end;
+  logic                                              data_release;
+  logic [          1:0]                              tile_read;
+  logic [          1:0][TILE_ADDR_W-1:0]             tile_read_addr;
+  logic [          1:0][  NUM_BANKS-1:0][WORD_W-1:0] tile_rdata;
+  logic                                              data_abort_now;
+
+  assign data_next = data_ptr_q + (TILE_ADDR_W + 1)'(wr_data_pop_i);
+  assign data_end = {tile_req_count_q[data_tile_q], BEAT_W'(0)};
+  assign data_release = tile_state_q[data_tile_q] == TileFull && tile_req_done_q[data_tile_q] &&
+      data_next == data_end;
+  assign data_abort_now = abort_i && abort_slot_i == tile_tag_q[data_tile_q].slot &&
+      abort_frame_i == tile_tag_q[data_tile_q].frame;
+
+  assign wr_data_o = tile_rdata[data_tile_q];
+  assign wr_strb_o = (tile_abort_q[data_tile_q] || data_abort_now) ? '0 : '1;
+
+  always_comb begin
+    tile_read = '0;
+    tile_read_addr = '0;
+    data_tile_d = data_tile_q;
+    data_ptr_d = data_next;
+    primed_d = primed_q;
+    if (data_release) begin
+      data_tile_d = !data_tile_q;
+      data_ptr_d = '0;
+      primed_d = 1'b0;
+      if (tile_state_q[!data_tile_q] == TileFull) begin
+        tile_read[!data_tile_q] = 1'b1;
+        primed_d = 1'b1;
+      end
+    end else if (wr_data_pop_i) begin
+      tile_read[data_tile_q] = 1'b1;
+      tile_read_addr[data_tile_q] = data_next[TILE_ADDR_W-1:0];
+      primed_d = 1'b1;
+    end else if (!primed_q && tile_state_q[data_tile_q] == TileFull) begin
+      tile_read[data_tile_q] = 1'b1;
+      tile_read_addr[data_tile_q] = data_ptr_q[TILE_ADDR_W-1:0];
+      primed_d = 1'b1;
+    end
+  end
+
+  // TILE UPDATE
+  always_comb begin
+    tile_state_d = tile_state_q;
+    tile_tag_d = tile_tag_q;
+    tile_abort_d = tile_abort_q;
+    tile_req_done_d = tile_req_done_q;
+    tile_req_count_d = tile_req_count_q;
+    fill_d = fill_q;
+    req_tile_d = req_tile_q;
+
+    // Fill
+    if (write) begin
+      if (tile_state_q[fill_q] == TileEmpty) begin
+        tile_state_d[fill_q] = TileFilling;
+        tile_tag_d[fill_q].slot = in_i.desc.slot;
+        tile_tag_d[fill_q].frame = in_i.desc.frame;
+        tile_tag_d[fill_q].number = in_i.desc.chirp[CHIRP_W-1:TILE_W];
+        tile_tag_d[fill_q].n_log2 = in_i.desc.n_log2;
+        tile_abort_d[fill_q] = 1'b0;
+        tile_req_done_d[fill_q] = 1'b0;
+        tile_req_count_d[fill_q] = '0;
+      end
+      if (tile_complete) begin
+        tile_state_d[fill_q] = TileFull;
+        tile_tag_d[fill_q].last = in_i.desc.last_chirp;
+        fill_d = !fill_q;
+      end
+    end
+
+    // Requests
+    if (req_accept) begin
+      tile_req_count_d[req_tile_q] = tile_req_count_q[req_tile_q] + 1'b1;
+      if (req_last) begin
+        tile_req_done_d[req_tile_q] = 1'b1;
+        req_tile_d = !req_tile_q;
+      end
+    end else if (tile_state_q[req_tile_q] == TileFull && tile_abort_q[req_tile_q] &&
+                 !tile_req_done_q[req_tile_q] && !req_hold_q) begin
+      tile_req_done_d[req_tile_q] = 1'b1;
+      req_tile_d = !req_tile_q;
+    end
+
+    // Release after the last beat
+    if (data_release) begin
+      tile_state_d[data_tile_q] = TileEmpty;
+    end
+
+    // Abort, which drops a partial tile and stops a full one
+    if (abort_i) begin
+      for (int t = 0; t < 2; t++) begin
+        if (tile_state_q[t] != TileEmpty && tile_tag_q[t].slot == abort_slot_i &&
+            tile_tag_q[t].frame == abort_frame_i) begin
+          if (tile_state_q[t] == TileFilling) begin
+            tile_state_d[t] = TileEmpty;
+          end else begin
+            tile_abort_d[t] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_state_q <= {TileEmpty, TileEmpty};
+      tile_tag_q <= '0;
+      tile_abort_q <= '0;
+      tile_req_done_q <= '0;
+      tile_req_count_q <= '0;
+      fill_q <= 1'b0;
+      req_tile_q <= 1'b0;
+      data_tile_q <= 1'b0;
+      data_ptr_q <= '0;
+      primed_q <= 1'b0;
+    end else begin
+      tile_state_q <= tile_state_d;
+      tile_tag_q <= tile_tag_d;
+      tile_abort_q <= tile_abort_d;
+      tile_req_done_q <= tile_req_done_d;
+      tile_req_count_q <= tile_req_count_d;
+      fill_q <= fill_d;
+      req_tile_q <= req_tile_d;
+      data_tile_q <= data_tile_d;
+      data_ptr_q <= data_ptr_d;
+      primed_q <= primed_d;
+    end
+  end
+
+  // BURST ADDRESS
+  // The first burst of a tile starts at cube_base + tile * 256 and each
+  // further bin adds one plane of L * NUM_VCH * 4 bytes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_hold_q <= 1'b0;
+      addr_ok_q <= 1'b0;
+      req_addr_q <= '0;
+      plane_bytes_q <= '0;
+    end else begin
+      req_hold_q <= wr_req_valid_o && !wr_req_ready_i;
+      if (req_tile_d != req_tile_q) begin
+        addr_ok_q <= 1'b0;
+      end else if (!addr_ok_q && tile_state_q[req_tile_q] == TileFull &&
+                   !tile_req_done_q[req_tile_q]) begin
+        addr_ok_q <= 1'b1;
+        req_addr_q <= ctx_i[req_slot].cube_base + (addr_t'(tile_tag_q[req_tile_q].number) << 8);
+        plane_bytes_q <= addr_t'(BIN_BYTES_W'(NUM_VCH * 4)) << ctx_i[req_slot].prof.l_log2;
+      end else if (req_accept) begin
+        req_addr_q <= req_addr_q + plane_bytes_q;
+      end
+    end
+  end
+
+  // OUTSTANDING WRITES PER SLOT
+  // Bursts complete in order and a slot is reused only after its writes
+  // are done, so every done belongs to the older slot with writes out.
+  assign done_slot = (out_q[0] != '0 && out_q[1] != '0) ? older_slot_q : (out_q[0] == '0);
+
+  always_comb begin
+    out_d = out_q;
+    older_slot_d = older_slot_q;
+    if (req_accept) begin
+      out_d[req_slot] = out_d[req_slot] + 1'b1;
+      if (out_q[req_slot] == '0) begin
+        older_slot_d = !req_slot;
+      end
+    end
+    if (wr_done_i) begin
+      out_d[done_slot] = out_d[done_slot] - 1'b1;
+    end
+  end
+
+  // FRAME COMPLETION AND ERRORS
+  logic       [1:0] issued_q;  // every burst of the frame accepted
+  err_flags_t [1:0] err_q;
+  logic             front_now;
+  logic             front_slot;
+  logic             abort_done_now;
+  logic             abort_done_slot;
+  logic             abort_blocked;
+
+  assign front_now = (issued_q[0] && out_q[0] == '0) || (issued_q[1] && out_q[1] == '0);
+  assign front_slot = !(issued_q[0] && out_q[0] == '0);
+  assign abort_done_slot = !abort_pend_q[0];
+  assign abort_blocked = req_hold_q && req_slot == abort_done_slot;
+  assign abort_done_now = abort_pend_q[abort_done_slot] && out_q[abort_done_slot] == '0 &&
+      !abort_blocked;
+
+  always_comb begin
+    abort_pend_d = abort_pend_q;
+    if (abort_done_now) begin
+      abort_pend_d[abort_done_slot] = 1'b0;
+    end
+    if (abort_i) begin
+      abort_pend_d[abort_slot_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+      older_slot_q <= 1'b0;
+      issued_q <= '0;
+      err_q <= '0;
+      abort_valid_q <= '0;
+      abort_num_q <= '0;
+      abort_pend_q <= '0;
+      front_done_o <= 1'b0;
+      front_done_slot_o <= 1'b0;
+      abort_done_o <= 1'b0;
+      abort_done_slot_o <= 1'b0;
+      err_valid_o <= 1'b0;
+      err_slot_o <= 1'b0;
+      err_flags_o <= '0;
+    end else begin
+      out_q <= out_d;
+      older_slot_q <= older_slot_d;
+      abort_pend_q <= abort_pend_d;
+
+      if (write) begin
+        err_q[in_i.desc.slot] <= err_q[in_i.desc.slot] | in_i.desc.err;
+      end
+      if (wr_done_i && wr_err_i) begin
+        err_q[done_slot].axi_error <= 1'b1;
+      end
+      if (req_accept && req_last && tile_tag_q[req_tile_q].last && !tile_abort_q[req_tile_q]) begin
+        issued_q[req_slot] <= 1'b1;
+      end
+
+      front_done_o <= front_now;
+      front_done_slot_o <= front_slot;
+      err_valid_o <= front_now;
+      err_slot_o <= front_slot;
+      err_flags_o <= err_q[front_slot];
+      if (front_now) begin
+        issued_q[front_slot] <= 1'b0;
+        err_q[front_slot] <= '0;
+      end
+
+      abort_done_o <= abort_done_now;
+      abort_done_slot_o <= abort_done_slot;
+      if (abort_done_now) begin
+        err_q[abort_done_slot] <= '0;
+      end
+
+      if (abort_i) begin
+        abort_valid_q[abort_slot_i] <= 1'b1;
+        abort_num_q[abort_slot_i] <= abort_frame_i;
+        issued_q[abort_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  // TILE BUFFERS
+  for (genvar t = 0; t < 2; t++) begin : g_tile
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      logic                   wr;
+      logic [TILE_ADDR_W-1:0] addr;
+
+      assign wr   = write && fill_q == 1'(t) && write_bank == 2'(b);
+      assign addr = wr ? write_addr : tile_read_addr[t];
+
+      sgr_ram_1p #(
+        .WIDTH(WORD_W),
+        .DEPTH(TILE_DEPTH)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (wr || tile_read[t]),
+        .we_i   (wr),
+        .addr_i (addr),
+        .wdata_i(in_i.sample),
+        .rdata_o(tile_rdata[t][b])
+      );
+
+      `SGR_ASSERT(no_read_while_filling, !(wr && tile_read[t]))
+    end
+  end
+
+  // CHECKS
+  logic [OUT_W+BEAT_W:0] owed_q;  // beats accepted and not yet popped
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + (req_accept ? (OUT_W + BEAT_W + 1)'(BEATS_PER_BIN) : '0) -
+          (OUT_W + BEAT_W + 1)'(wr_data_pop_i);
+    end
+  end
+
+  `SGR_ASSERT(req_stable, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
+  `SGR_ASSERT(pop_only_owed, wr_data_pop_i |-> owed_q != '0)
+  `SGR_ASSERT(pop_only_primed, wr_data_pop_i |-> primed_q)
+  `SGR_ASSERT(pop_inside_tile,
+              wr_data_pop_i |-> data_ptr_q < data_end || !tile_req_done_q[data_tile_q])
+  `SGR_ASSERT(done_only_outstanding, wr_done_i |-> out_q != '0)
+  `SGR_ASSERT(outstanding_bounded, out_total <= (OUT_W + 1)'(MAX_OUT))
+  `SGR_ASSERT(write_into_own_tile, write |-> tile_state_q[fill_q] != TileFull)
+  `SGR_ASSERT(
+      fill_same_frame,
+      write && tile_state_q[fill_q] == TileFilling |-> tile_tag_q[fill_q].frame == in_i.desc.frame && tile_tag_q[fill_q].slot == in_i.desc.slot && tile_tag_q[fill_q].number == in_i.desc.chirp[CHIRP_W-1:TILE_W])
+  `SGR_ASSERT(read_only_full, tile_read != '0 |-> tile_state_q[tile_read[1]] == TileFull)
+  `SGR_ASSERT(request_full_tile, req_accept |-> tile_state_q[req_tile_q] == TileFull)
+  `SGR_ASSERT(in_stable, in_valid_i && !in_ready_o |=> in_valid_i)
+  `SGR_ASSERT_KNOWN(req_valid_known, wr_req_valid_o)
+  `SGR_ASSERT_KNOWN(in_ready_known, in_ready_o)
+  `SGR_ASSERT(zero_strobe_only_aborted,
+              wr_data_pop_i && wr_strb_o == '0 |-> tile_abort_q[data_tile_q] || data_abort_now)
+  `SGR_COVER(abort_full_tile, abort_i && tile_state_q != {TileEmpty, TileEmpty})
+  `SGR_COVER(abort_in_burst, wr_data_pop_i && data_abort_now && data_ptr_q[BEAT_W-1:0] != '0)
 
 endmodule

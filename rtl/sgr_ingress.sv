@@ -1,49 +1,804 @@
 // Sample ingress, chirp framer and chirp buffer.
+`include "sgr_assert.svh"
+
 module sgr_ingress
   import sgr_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
   // SAMPLE PORTS
-  input  logic [NUM_PORTS-1:0]                   s_axis_tvalid_i,
-  output logic [NUM_PORTS-1:0]                   s_axis_tready_o,
-  input  logic [NUM_PORTS-1:0][AXIS_DATA_W-1:0]  s_axis_tdata_i,
-  input  logic [NUM_PORTS-1:0][AXIS_USER_W-1:0]  s_axis_tuser_i,
-  input  logic [NUM_PORTS-1:0]                   s_axis_tlast_i,
+  input  logic       [NUM_PORTS-1:0]                  s_axis_tvalid_i,
+  output logic       [NUM_PORTS-1:0]                  s_axis_tready_o,
+  input  logic       [NUM_PORTS-1:0][AXIS_DATA_W-1:0] s_axis_tdata_i,
+  input  logic       [NUM_PORTS-1:0][AXIS_USER_W-1:0] s_axis_tuser_i,
+  input  logic       [NUM_PORTS-1:0]                  s_axis_tlast_i,
   // FRAME START, ANSWERED IN THE SAME CYCLE
-  output logic                                   frame_start_o,
-  input  logic                                   frame_grant_i,
-  input  logic                                   frame_slot_i,
-  input  logic [FRAME_W-1:0]                     frame_num_i,
-  input  profile_t                               frame_prof_i,
+  output logic                                        frame_start_o,
+  input  logic                                        frame_grant_i,
+  input  logic                                        frame_slot_i,
+  input  logic       [  FRAME_W-1:0]                  frame_num_i,
+  // Only the range size, loops and chirp timeout are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  profile_t                                    frame_prof_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   // FRAME ABORT
-  output logic                                   frame_abort_o,
-  output logic                                   frame_abort_slot_o,
-  output logic [FRAME_W-1:0]                     frame_abort_num_o,
+  output logic                                        frame_abort_o,
+  output logic                                        frame_abort_slot_o,
+  output logic       [  FRAME_W-1:0]                  frame_abort_num_o,
   // FRAME RECEIVED, WITH ITS SATURATION COUNT
-  output logic                                   frame_end_o,
-  output logic                                   frame_end_slot_o,
-  output logic [31:0]                            frame_end_sat_o,
+  output logic                                        frame_end_o,
+  output logic                                        frame_end_slot_o,
+  output logic       [         31:0]                  frame_end_sat_o,
   // CHANNEL-PAIR STREAM
-  output logic                                   beat_valid_o,
-  input  logic                                   beat_ready_i,
-  output pair_beat_t                             beat_o,
+  output logic                                        beat_valid_o,
+  input  logic                                        beat_ready_i,
+  output pair_beat_t                                  beat_o,
   // STATUS
-  output logic [NUM_RX-1:0][15:0]                sat_count_o,
-  output logic                                   busy_o
+  output logic       [   NUM_RX-1:0][           15:0] sat_count_o,
+  output logic                                        busy_o
 );
 
-  assign s_axis_tready_o = '0;
-  assign frame_start_o = '0;
-  assign frame_abort_o = '0;
-  assign frame_abort_slot_o = '0;
-  assign frame_abort_num_o = '0;
-  assign frame_end_o = '0;
-  assign frame_end_slot_o = '0;
-  assign frame_end_sat_o = '0;
-  assign beat_valid_o = '0;
-  assign beat_o = '0;
-  assign sat_count_o = '0;
-  assign busy_o = '0;
+  localparam int unsigned WORD_W = AXIS_DATA_W;
+  localparam int unsigned CH_PER_PORT = 4;
+  localparam int unsigned SAT_W = 28;  // exact per-port count of one frame
+  localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // INPUT REGISTERS
+  // Stage A holds the raw beat and decides on a frame request. Stage B is the
+  // cycle in which the request is on frame_start_o, so the combinational
+  // answer of the sequencer arrives together with the beat.
+  logic [NUM_PORTS-1:0]                  a_valid_q;
+  logic [NUM_PORTS-1:0][     WORD_W-1:0] a_data_q;
+  logic [NUM_PORTS-1:0][AXIS_USER_W-1:0] a_user_q;
+  logic [NUM_PORTS-1:0]                  a_last_q;
+  logic [NUM_PORTS-1:0]                  b_valid_q;
+  logic [NUM_PORTS-1:0][     WORD_W-1:0] b_data_q;
+  logic [NUM_PORTS-1:0][AXIS_USER_W-1:0] b_user_q;
+  logic [NUM_PORTS-1:0]                  b_last_q;
+  logic [NUM_PORTS-1:0]                  b_request_q;  // port asked for the frame now requested
+
+  logic [NUM_PORTS-1:0]                  a_request;
+  logic [NUM_PORTS-1:0] behind_q, behind_d;  // port has not yet entered the latest frame
+  logic request_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q   <= '0;
+      b_valid_q   <= '0;
+      b_request_q <= '0;
+    end else begin
+      a_valid_q   <= s_axis_tvalid_i & s_axis_tready_o;
+      b_valid_q   <= a_valid_q;
+      b_request_q <= a_request;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_data_q <= s_axis_tdata_i;
+    a_user_q <= s_axis_tuser_i;
+    a_last_q <= s_axis_tlast_i;
+    b_data_q <= a_data_q;
+    b_user_q <= a_user_q;
+    b_last_q <= a_last_q;
+  end
+
+  // The reset comes from the synchronizer flops, so TREADY is a registered signal
+  assign s_axis_tready_o = {NUM_PORTS{rst_ni}};
+
+  // FRAME REQUEST
+  // A port asks for a frame on a frame-start beat unless another port has
+  // already started a newer frame that this port has not entered yet.
+  assign request_active  = |b_request_q;
+  assign frame_start_o   = request_active;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_request
+    logic behind;
+    assign behind = behind_q[p] || (request_active && !b_request_q[p]);
+    assign a_request[p] = a_valid_q[p] && a_user_q[p][TUSER_FRAME_BIT] && !behind;
+  end
+
+  // LATEST FRAME
+  logic                 latest_granted_q;
+  logic                 latest_slot_q;
+  logic                 latest_half_q;
+  logic                 request_half;
+  logic [NUM_PORTS-1:0] port_half;
+
+  always_comb begin
+    request_half = 1'b0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (b_request_q[p]) begin
+        request_half = port_half[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latest_granted_q <= 1'b0;
+      latest_slot_q <= 1'b0;
+      latest_half_q <= 1'b0;
+    end else if (request_active) begin
+      latest_granted_q <= frame_grant_i;
+      latest_slot_q <= frame_slot_i;
+      latest_half_q <= request_half;
+    end
+  end
+
+  // FRAME RECORDS BY SLOT
+  logic [        1:0]                rec_valid_q;
+  logic [        1:0][  FRAME_W-1:0] rec_frame_q;
+  logic [        1:0][  NLOG2_W-1:0] rec_n_log2_q;
+  logic [        1:0][  CHIRP_W-1:0] rec_last_chirp_q;
+  logic [        1:0][         15:0] rec_timeout_q;
+  logic [        1:0][NUM_PORTS-1:0] rec_done_q;
+  logic [        1:0][  FRAME_W-1:0] rec_frame;
+  logic [        1:0][  NLOG2_W-1:0] rec_n_log2;
+  logic [        1:0][  CHIRP_W-1:0] rec_last_chirp;
+  logic [        1:0][         15:0] rec_timeout;
+  logic [        1:0]                rec_live;
+  logic                              grant_now;
+  logic [CHIRP_W-1:0]                grant_last_chirp;
+
+  // Chirps per frame are L * NUM_TX = 12 * L, so the last index is 8L + 4L - 1
+  assign grant_now = request_active && frame_grant_i;
+  assign grant_last_chirp = (CHIRP_W'(8) << frame_prof_i.l_log2) +
+      (CHIRP_W'(4) << frame_prof_i.l_log2) - CHIRP_W'(1);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      if (grant_now && frame_slot_i == 1'(s)) begin
+        rec_frame[s] = frame_num_i;
+        rec_n_log2[s] = frame_prof_i.n_log2;
+        rec_last_chirp[s] = grant_last_chirp;
+        rec_timeout[s] = frame_prof_i.chirp_timeout;
+        rec_live[s] = 1'b1;
+      end else begin
+        rec_live[s] = rec_valid_q[s];
+        rec_frame[s] = rec_frame_q[s];
+        rec_n_log2[s] = rec_n_log2_q[s];
+        rec_last_chirp[s] = rec_last_chirp_q[s];
+        rec_timeout[s] = rec_timeout_q[s];
+      end
+    end
+  end
+
+  // PORT FRAMERS
+  logic        [NUM_PORTS-1:0]              port_write;
+  logic        [NUM_PORTS-1:0]              port_write_half;
+  logic        [NUM_PORTS-1:0][RANGE_W-1:0] port_write_addr;
+  logic        [NUM_PORTS-1:0]              port_open;
+  logic        [NUM_PORTS-1:0]              port_open_half;
+  chirp_desc_t [NUM_PORTS-1:0]              port_open_desc;
+  logic        [NUM_PORTS-1:0]              port_close;
+  logic        [NUM_PORTS-1:0]              port_close_half;
+  logic        [NUM_PORTS-1:0][  RANGE_W:0] port_close_count;
+  logic        [NUM_PORTS-1:0]              port_close_short;
+  logic        [NUM_PORTS-1:0]              port_late;
+  logic        [NUM_PORTS-1:0]              port_late_half;
+  logic        [NUM_PORTS-1:0]              port_enter;
+  logic        [NUM_PORTS-1:0]              port_done;
+  logic        [NUM_PORTS-1:0]              port_done_slot;
+  logic        [NUM_PORTS-1:0]              port_start_abort;
+  logic        [NUM_PORTS-1:0]              port_overflow;
+  logic        [NUM_PORTS-1:0]              port_overflow_slot;
+  logic        [NUM_PORTS-1:0]              port_slot;
+  logic        [NUM_PORTS-1:0][        1:0] bank_free;
+  logic        [NUM_PORTS-1:0][        1:0] bank_busy_q;
+  logic        [          1:0]              abort_now;
+  logic        [          1:0]              start_abort_now;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    sgr_ingress_port u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .beat_valid_i    (b_valid_q[p]),
+      .beat_frame_i    (b_user_q[p][TUSER_FRAME_BIT]),
+      .beat_chirp_i    (b_user_q[p][TUSER_CHIRP_BIT]),
+      .beat_tx_i       (b_user_q[p][TUSER_TX_LSB+:TX_W]),
+      .beat_last_i     (b_last_q[p]),
+      .enter_granted_i (b_request_q[p] ? frame_grant_i : latest_granted_q),
+      .enter_slot_i    (b_request_q[p] ? frame_slot_i : latest_slot_q),
+      .enter_half_i    (b_request_q[p] ? request_half : latest_half_q),
+      .rec_frame_i     (rec_frame),
+      .rec_n_log2_i    (rec_n_log2),
+      .rec_last_chirp_i(rec_last_chirp),
+      .rec_timeout_i   (rec_timeout),
+      .abort_i         (abort_now),
+      .bank_free_i     (bank_free[p]),
+      .bank_busy_i     (bank_busy_q[p]),
+      .write_o         (port_write[p]),
+      .write_half_o    (port_write_half[p]),
+      .write_addr_o    (port_write_addr[p]),
+      .open_o          (port_open[p]),
+      .open_half_o     (port_open_half[p]),
+      .open_desc_o     (port_open_desc[p]),
+      .close_o         (port_close[p]),
+      .close_half_o    (port_close_half[p]),
+      .close_count_o   (port_close_count[p]),
+      .close_short_o   (port_close_short[p]),
+      .late_o          (port_late[p]),
+      .late_half_o     (port_late_half[p]),
+      .enter_o         (port_enter[p]),
+      .done_o          (port_done[p]),
+      .done_slot_o     (port_done_slot[p]),
+      .start_abort_o   (port_start_abort[p]),
+      .overflow_o      (port_overflow[p]),
+      .overflow_slot_o (port_overflow_slot[p]),
+      .slot_o          (port_slot[p]),
+      .half_o          (port_half[p])
+    );
+  end
+
+  always_comb begin
+    behind_d = behind_q;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_enter[p]) begin
+        behind_d[p] = 1'b0;
+      end
+    end
+    if (request_active) begin
+      behind_d = ~b_request_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_q <= '0;
+    end else begin
+      behind_q <= behind_d;
+    end
+  end
+
+  // ABORTS
+  // Frame-start aborts are kept apart because they free banks for the
+  // overflow check of the same cycle.
+  always_comb begin
+    start_abort_now = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_start_abort[p]) begin
+        start_abort_now[port_slot[p]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    abort_now = start_abort_now;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_overflow[p]) begin
+        abort_now[port_overflow_slot[p]] = 1'b1;
+      end
+    end
+    abort_now = abort_now & rec_live;
+  end
+
+  logic [1:0] abort_pend_q, abort_pend_d;
+  logic [        1:0][FRAME_W-1:0] abort_num_q;
+  logic                            abort_out_q;
+  logic                            abort_out_slot_q;
+  logic [FRAME_W-1:0]              abort_out_num_q;
+  logic                            abort_pick;
+
+  assign abort_pick = !abort_pend_q[0];
+
+  always_comb begin
+    abort_pend_d = abort_pend_q | abort_now;
+    if (abort_pend_q != '0) begin
+      abort_pend_d[abort_pick] = abort_now[abort_pick];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_pend_q <= '0;
+      abort_num_q <= '0;
+      abort_out_q <= 1'b0;
+      abort_out_slot_q <= 1'b0;
+      abort_out_num_q <= '0;
+    end else begin
+      abort_pend_q <= abort_pend_d;
+      for (int s = 0; s < 2; s++) begin
+        if (abort_now[s]) begin
+          abort_num_q[s] <= rec_frame[s];
+        end
+      end
+      abort_out_q <= abort_pend_q != '0;
+      abort_out_slot_q <= abort_pick;
+      abort_out_num_q <= abort_num_q[abort_pick];
+    end
+  end
+
+  assign frame_abort_o = abort_out_q;
+  assign frame_abort_slot_o = abort_out_slot_q;
+  assign frame_abort_num_o = abort_out_num_q;
+
+  // RECORD UPDATE
+  logic [1:0] end_now;
+
+  always_comb begin
+    end_now = '0;
+    for (int s = 0; s < 2; s++) begin
+      logic [NUM_PORTS-1:0] done_mask;
+      done_mask = rec_done_q[s];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_done[p] && port_done_slot[p] == 1'(s)) begin
+          done_mask[p] = 1'b1;
+        end
+      end
+      end_now[s] = rec_valid_q[s] && !abort_now[s] && done_mask == '1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      rec_frame_q <= '0;
+      rec_n_log2_q <= '0;
+      rec_last_chirp_q <= '0;
+      rec_timeout_q <= '0;
+      rec_done_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        rec_frame_q[s] <= rec_frame[s];
+        rec_n_log2_q[s] <= rec_n_log2[s];
+        rec_last_chirp_q[s] <= rec_last_chirp[s];
+        rec_timeout_q[s] <= rec_timeout[s];
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (port_done[p] && port_done_slot[p] == 1'(s)) begin
+            rec_done_q[s][p] <= 1'b1;
+          end
+        end
+        if (grant_now && frame_slot_i == 1'(s)) begin
+          rec_valid_q[s] <= 1'b1;
+          rec_done_q[s]  <= '0;
+        end
+        if (abort_now[s] || end_now[s]) begin
+          rec_valid_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // CHIRP BUFFER STATE
+  // Each half holds one chirp. Its descriptor comes from the first port
+  // that opens it, and the flags collect what every port saw.
+  logic [1:0] tag_valid_q;
+  chirp_desc_t [1:0] tag_desc_q;
+  err_flags_t [1:0] tag_err_q;
+  logic [NUM_PORTS-1:0][1:0] bank_closed_q;
+  logic [NUM_PORTS-1:0][1:0][RANGE_W:0] bank_count_q;
+  logic older_q;  // older half while both are in use
+  logic [1:0] reading_q;
+  logic [1:0] read_release;
+  logic [1:0] abort_release;
+  logic [1:0] start_release;
+  logic [1:0] complete;
+
+  logic [1:0] tag_valid_d;
+  chirp_desc_t [1:0] tag_desc_d;
+  err_flags_t [1:0] tag_err_d;
+  logic [NUM_PORTS-1:0][1:0] bank_busy_d;
+  logic [NUM_PORTS-1:0][1:0] bank_closed_d;
+  logic [NUM_PORTS-1:0][1:0][RANGE_W:0] bank_count_d;
+  logic older_d;
+  logic open_h;
+
+  // SATURATION DETECT
+  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][1:0] sat_inc;  // 0 to 2 per sample
+  logic [NUM_PORTS-1:0] sat_any;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sat
+    for (genvar c = 0; c < CH_PER_PORT; c++) begin : g_ch
+      cplx_t sample;
+      logic  sat_i;
+      logic  sat_q;
+      assign sample = b_data_q[p][32*c+:32];
+      assign sat_i = sample.i == 16'sh8000 || sample.i == 16'sh7fff;
+      assign sat_q = sample.q == 16'sh8000 || sample.q == 16'sh7fff;
+      assign sat_inc[p][c] = 2'(sat_i) + 2'(sat_q);
+    end
+    assign sat_any[p] = port_write[p] && sat_inc[p] != '0;
+  end
+
+  // A half of an aborted frame is released at once unless it is being read
+  for (genvar h = 0; h < 2; h++) begin : g_release
+    assign start_release[h] = tag_valid_q[h] && !reading_q[h] &&
+        start_abort_now[tag_desc_q[h].slot];
+    assign abort_release[h] = tag_valid_q[h] && !reading_q[h] && abort_now[tag_desc_q[h].slot];
+    logic [NUM_PORTS-1:0] closed;
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign closed[p] = bank_closed_q[p][h];
+    end
+    assign complete[h] = tag_valid_q[h] && closed == '1;
+  end
+
+  // Banks freed by a frame-start abort in this cycle can take the new frame's first chirp
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_free
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      assign bank_free[p][h] = !bank_busy_q[p][h] || start_release[h];
+    end
+  end
+
+  always_comb begin
+    open_h = 1'b0;
+    tag_valid_d = tag_valid_q;
+    tag_desc_d = tag_desc_q;
+    tag_err_d = tag_err_q;
+    bank_busy_d = bank_busy_q;
+    bank_closed_d = bank_closed_q;
+    bank_count_d = bank_count_q;
+    older_d = older_q;
+
+    // Release
+    for (int h = 0; h < 2; h++) begin
+      if (read_release[h] || abort_release[h]) begin
+        tag_valid_d[h] = 1'b0;
+        tag_err_d[h]   = '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          bank_busy_d[p][h]   = 1'b0;
+          bank_closed_d[p][h] = 1'b0;
+        end
+      end
+    end
+
+    // Open, in port order so the lowest port names the chirp
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_open[p]) begin
+        open_h = port_open_half[p];
+        bank_busy_d[p][open_h] = 1'b1;
+        bank_closed_d[p][open_h] = 1'b0;
+        bank_count_d[p][open_h] = '0;
+        if (!tag_valid_d[open_h]) begin
+          tag_valid_d[open_h] = 1'b1;
+          tag_desc_d[open_h]  = port_open_desc[p];
+          tag_err_d[open_h]   = port_open_desc[p].err;
+          if (tag_valid_d[!open_h]) begin
+            older_d = !open_h;
+          end
+        end else begin
+          tag_err_d[open_h] = tag_err_d[open_h] | port_open_desc[p].err;
+          if (tag_desc_d[open_h].frame != port_open_desc[p].frame ||
+              tag_desc_d[open_h].slot != port_open_desc[p].slot ||
+              tag_desc_d[open_h].chirp != port_open_desc[p].chirp) begin
+            tag_err_d[open_h].slot_error = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Close, late flags and saturation
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_close[p]) begin
+        bank_closed_d[p][port_close_half[p]] = 1'b1;
+        bank_count_d[p][port_close_half[p]]  = port_close_count[p];
+        if (port_close_short[p]) begin
+          tag_err_d[port_close_half[p]].chirp_short = 1'b1;
+        end
+      end
+      if (port_late[p] && tag_valid_d[port_late_half[p]]) begin
+        tag_err_d[port_late_half[p]].chirp_long = 1'b1;
+      end
+      if (sat_any[p]) begin
+        tag_err_d[port_write_half[p]].adc_saturation = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= '0;
+      tag_desc_q <= '0;
+      tag_err_q <= '0;
+      bank_busy_q <= '0;
+      bank_closed_q <= '0;
+      bank_count_q <= '0;
+      older_q <= 1'b0;
+    end else begin
+      tag_valid_q <= tag_valid_d;
+      tag_desc_q <= tag_desc_d;
+      tag_err_q <= tag_err_d;
+      bank_busy_q <= bank_busy_d;
+      bank_closed_q <= bank_closed_d;
+      bank_count_q <= bank_count_d;
+      older_q <= older_d;
+    end
+  end
+
+  // DC SUMS
+  sum_t [1:0][NUM_RX-1:0] sum_i;
+  sum_t [1:0][NUM_RX-1:0] sum_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sum
+    for (genvar c = 0; c < CH_PER_PORT; c++) begin : g_ch
+      cplx_t sample;
+      sum_t [1:0] sum_i_q;
+      sum_t [1:0] sum_q_q;
+
+      assign sample = b_data_q[p][32*c+:32];
+
+      always_ff @(posedge clk_i) begin
+        if (port_write[p]) begin
+          if (port_open[p]) begin
+            sum_i_q[port_write_half[p]] <= SUM_W'(sample.i);
+            sum_q_q[port_write_half[p]] <= SUM_W'(sample.q);
+          end else begin
+            sum_i_q[port_write_half[p]] <= sum_i_q[port_write_half[p]] + SUM_W'(sample.i);
+            sum_q_q[port_write_half[p]] <= sum_q_q[port_write_half[p]] + SUM_W'(sample.q);
+          end
+        end
+      end
+
+      for (genvar h = 0; h < 2; h++) begin : g_half
+        assign sum_i[h][CH_PER_PORT*p+c] = sum_i_q[h];
+        assign sum_q[h][CH_PER_PORT*p+c] = sum_q_q[h];
+      end
+    end
+  end
+
+  // READ OUT
+  logic                 rd_active_q;
+  logic                 rd_half_q;
+  logic [   PAIR_W-1:0] rd_pair_q;
+  logic [  RANGE_W-1:0] rd_index_q;
+  logic                 rd_candidate;
+  logic                 rd_start;
+  logic                 rd_issue;
+  logic                 rd_issue_last;
+  logic [  RANGE_W-1:0] rd_last_index;
+  logic [NUM_PORTS-1:0] rd_port_onehot;
+
+  logic                 out_valid_q;
+  logic                 out_half_q;
+  logic [   PAIR_W-1:0] out_pair_q;
+  logic [  RANGE_W-1:0] out_index_q;
+  logic                 out_last_q;
+  logic                 out_zero_q;
+
+  assign rd_candidate = (tag_valid_q == 2'b11) ? older_q : tag_valid_q[1];
+  assign rd_start = !rd_active_q && complete[rd_candidate] && !reading_q[rd_candidate] &&
+      !abort_release[rd_candidate];
+  assign rd_last_index = RANGE_W'((32'd1 << tag_desc_q[rd_half_q].n_log2) - 1);
+  assign rd_issue = rd_active_q && (!out_valid_q || beat_ready_i);
+  assign rd_issue_last = rd_pair_q == PAIR_W'(NUM_PAIRS - 1) && rd_index_q == rd_last_index;
+
+  // Pair j is in port j / 2
+  logic [PORT_W-1:0] rd_port;
+  logic [PORT_W-1:0] out_port;
+
+  if (NUM_PORTS > 1) begin : g_pair_port
+    assign rd_port  = rd_pair_q[PAIR_W-1:1];
+    assign out_port = out_pair_q[PAIR_W-1:1];
+  end else begin : g_one_port
+    assign rd_port  = '0;
+    assign out_port = '0;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rd_port
+    assign rd_port_onehot[p] = rd_port == PORT_W'(p);
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_read_release
+    assign read_release[h] = out_valid_q && beat_ready_i && out_last_q && out_half_q == 1'(h);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_active_q <= 1'b0;
+      rd_half_q   <= 1'b0;
+      rd_pair_q   <= '0;
+      rd_index_q  <= '0;
+      reading_q   <= '0;
+      out_valid_q <= 1'b0;
+      out_half_q  <= 1'b0;
+      out_pair_q  <= '0;
+      out_index_q <= '0;
+      out_last_q  <= 1'b0;
+      out_zero_q  <= 1'b0;
+    end else begin
+      if (rd_start) begin
+        rd_active_q <= 1'b1;
+        rd_half_q <= rd_candidate;
+        rd_pair_q <= '0;
+        rd_index_q <= '0;
+        reading_q[rd_candidate] <= 1'b1;
+      end else if (rd_issue) begin
+        if (rd_index_q == rd_last_index) begin
+          rd_index_q <= '0;
+          rd_pair_q  <= rd_pair_q + 1'b1;
+          if (rd_issue_last) begin
+            rd_active_q <= 1'b0;
+          end
+        end else begin
+          rd_index_q <= rd_index_q + 1'b1;
+        end
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (read_release[h]) begin
+          reading_q[h] <= 1'b0;
+        end
+      end
+      if (rd_issue) begin
+        out_valid_q <= 1'b1;
+        out_half_q <= rd_half_q;
+        out_pair_q <= rd_pair_q;
+        out_index_q <= rd_index_q;
+        out_last_q <= rd_issue_last;
+        out_zero_q <= tag_err_q[rd_half_q].slot_error ||
+            (RANGE_W + 1)'(rd_index_q) >= bank_count_q[rd_port][rd_half_q];
+      end else if (beat_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // CHIRP BUFFER BANKS
+  logic [1:0][NUM_PORTS-1:0][WORD_W-1:0] bank_rdata;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bank
+      logic               wr;
+      logic               rd;
+      logic [RANGE_W-1:0] addr;
+
+      assign wr   = port_write[p] && port_write_half[p] == 1'(h);
+      assign rd   = rd_issue && rd_half_q == 1'(h) && rd_port_onehot[p];
+      assign addr = wr ? port_write_addr[p] : rd_index_q;
+
+      sgr_ram_1p #(
+        .WIDTH(WORD_W),
+        .DEPTH(RANGE_MAX)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (wr || rd),
+        .we_i   (wr),
+        .addr_i (addr),
+        .wdata_i(b_data_q[p]),
+        .rdata_o(bank_rdata[h][p])
+      );
+
+      `SGR_ASSERT(no_read_write_clash, !(wr && rd))
+    end
+  end
+
+  // OUTPUT BEAT
+  logic [WORD_W-1:0] out_word;
+
+  assign out_word = bank_rdata[out_half_q][out_port];
+
+  always_comb begin
+    beat_o = '0;
+    beat_o.desc = tag_desc_q[out_half_q];
+    beat_o.desc.err = tag_err_q[out_half_q];
+    beat_o.pair = out_pair_q;
+    beat_o.index = out_index_q;
+    beat_o.last = out_last_q;
+    for (int k = 0; k < 2; k++) begin
+      logic [RX_W-1:0] x;
+      x = RX_W'(2 * out_pair_q + PAIR_W'(k));
+      if (!out_zero_q) begin
+        beat_o.sample[k] = out_word[64*out_pair_q[0]+32*k+:32];
+      end
+      if (!tag_err_q[out_half_q].slot_error) begin
+        beat_o.sum_i[k] = sum_i[out_half_q][x];
+        beat_o.sum_q[k] = sum_q[out_half_q][x];
+      end
+    end
+  end
+
+  assign beat_valid_o = out_valid_q;
+
+  // SATURATION COUNTS
+  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][15:0] ch_count_q;
+  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][15:0] ch_final_q;
+  logic [NUM_PORTS-1:0][      SAT_W-1:0]       port_total_q;
+  logic [NUM_PORTS-1:0][      SAT_W-1:0]       port_final_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count
+    logic [SAT_W-1:0] beat_total;
+    logic [SAT_W-1:0] total_next;
+
+    always_comb begin
+      beat_total = '0;
+      for (int c = 0; c < CH_PER_PORT; c++) begin
+        beat_total = beat_total + SAT_W'(sat_inc[p][c]);
+      end
+    end
+
+    assign total_next = port_total_q[p] + (port_write[p] ? beat_total : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ch_count_q[p]   <= '0;
+        ch_final_q[p]   <= '0;
+        port_total_q[p] <= '0;
+        port_final_q[p] <= '0;
+      end else begin
+        for (int c = 0; c < CH_PER_PORT; c++) begin
+          logic [16:0] count_next;
+          count_next = 17'(ch_count_q[p][c]) + 17'(port_write[p] ? sat_inc[p][c] : 2'd0);
+          if (port_done[p]) begin
+            if (port_enter[p]) begin
+              ch_final_q[p][c] <= ch_count_q[p][c];
+            end else begin
+              ch_final_q[p][c] <= count_next[16] ? 16'hffff : count_next[15:0];
+            end
+          end
+          if (port_enter[p]) begin
+            ch_count_q[p][c] <= port_write[p] ? 16'(sat_inc[p][c]) : '0;
+          end else begin
+            ch_count_q[p][c] <= count_next[16] ? 16'hffff : count_next[15:0];
+          end
+        end
+        if (port_done[p]) begin
+          port_final_q[p] <= port_enter[p] ? port_total_q[p] : total_next;
+        end
+        if (port_enter[p]) begin
+          port_total_q[p] <= port_write[p] ? beat_total : '0;
+        end else begin
+          port_total_q[p] <= total_next;
+        end
+      end
+    end
+  end
+
+  // FRAME END
+  // The end is reported two cycles after the last port closes, once the
+  // final counts of that port are in their registers.
+  logic        end_stage_q;
+  logic        end_slot_q;
+  logic        end_out_q;
+  logic        end_out_slot_q;
+  logic [31:0] end_out_sat_q;
+  logic [31:0] end_sum;
+
+  always_comb begin
+    end_sum = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      end_sum = end_sum + 32'(port_final_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_stage_q <= 1'b0;
+      end_slot_q <= 1'b0;
+      end_out_q <= 1'b0;
+      end_out_slot_q <= 1'b0;
+      end_out_sat_q <= '0;
+      sat_count_o <= '0;
+    end else begin
+      end_stage_q <= end_now != '0;
+      end_slot_q  <= end_now[1];
+      end_out_q   <= end_stage_q;
+      if (end_stage_q) begin
+        end_out_slot_q <= end_slot_q;
+        end_out_sat_q <= end_sum;
+        sat_count_o <= ch_final_q;
+      end
+    end
+  end
+
+  assign frame_end_o = end_out_q;
+  assign frame_end_slot_o = end_out_slot_q;
+  assign frame_end_sat_o = end_out_sat_q;
+
+  assign busy_o = rec_valid_q != '0 || tag_valid_q != '0;
+
+  // CHECKS
+  `SGR_ASSERT(beat_stable, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o.sample)
+                           && $stable(beat_o.index) && $stable(beat_o.pair))
+  `SGR_ASSERT(one_end_per_cycle, end_now != 2'b11)
+  `SGR_ASSERT(end_not_overlapping, end_now != '0 |-> !end_stage_q)
+  `SGR_ASSERT(grant_into_free_record, grant_now |-> !rec_valid_q[frame_slot_i])
+  `SGR_ASSERT(read_only_complete_half, rd_start |-> complete[rd_candidate])
+  `SGR_ASSERT(read_half_in_use, rd_active_q |-> tag_valid_q[rd_half_q] && reading_q[rd_half_q])
+  `SGR_ASSERT_KNOWN(beat_valid_known, beat_valid_o)
+  `SGR_ASSERT_KNOWN(frame_start_known, frame_start_o)
+  `SGR_ASSERT(release_read_half, (read_release & ~reading_q) == '0)
+  `SGR_ASSERT(abort_not_reading, (abort_release & reading_q) == '0)
+  `SGR_COVER(overflow_seen, port_overflow != '0)
+  `SGR_COVER(start_abort_seen, start_abort_now != '0)
 
 endmodule

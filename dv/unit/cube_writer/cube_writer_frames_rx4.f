@@ -1,0 +1,3 @@
+// build: rx4
+--top-module tb_cube_writer
+dv/unit/cube_writer/tb_cube_writer.sv

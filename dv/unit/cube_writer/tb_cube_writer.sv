@@ -1,0 +1,520 @@
+module tb_cube_writer;
+  import sgr_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned N_LOG2 = 7;
+  localparam int unsigned L_LOG2 = 2;  // below the legal minimum to keep runs short
+  localparam int unsigned N = 1 << N_LOG2;
+  localparam int unsigned CHIRPS = NUM_TX << L_LOG2;
+  localparam longint unsigned PLANE = (longint'(NUM_VCH) * 4) << L_LOG2;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "TEST FAILED watchdog at cycle %0d", cycle);
+  end
+
+  // DUT
+  frame_ctx_t [        1:0] ctx;
+  logic                     in_valid;
+  logic                     in_ready;
+  bin_beat_t                in_beat;
+  logic                     abort;
+  logic                     abort_slot;
+  logic       [FRAME_W-1:0] abort_frame;
+  logic                     req_valid;
+  logic                     req_ready;
+  wr_req_t                  req;
+  beat_t                    wdata;
+  strb_t                    wstrb;
+  logic                     pop;
+  logic                     done;
+  logic                     werr;
+  logic                     front_done;
+  logic                     front_done_slot;
+  logic                     abort_done;
+  logic                     abort_done_slot;
+  logic                     err_valid;
+  logic                     err_slot;
+  err_flags_t               err_flags;
+
+  sgr_cube_writer u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .ctx_i            (ctx),
+    .in_valid_i       (in_valid),
+    .in_ready_o       (in_ready),
+    .in_i             (in_beat),
+    .abort_i          (abort),
+    .abort_slot_i     (abort_slot),
+    .abort_frame_i    (abort_frame),
+    .wr_req_valid_o   (req_valid),
+    .wr_req_ready_i   (req_ready),
+    .wr_req_o         (req),
+    .wr_data_o        (wdata),
+    .wr_strb_o        (wstrb),
+    .wr_data_pop_i    (pop),
+    .wr_done_i        (done),
+    .wr_err_i         (werr),
+    .front_done_o     (front_done),
+    .front_done_slot_o(front_done_slot),
+    .abort_done_o     (abort_done),
+    .abort_done_slot_o(abort_done_slot),
+    .err_valid_o      (err_valid),
+    .err_slot_o       (err_slot),
+    .err_flags_o      (err_flags)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "TEST FAILED too many errors");
+  endtask
+
+  function automatic int bitrev(int v, int bits);
+    int r = 0;
+    for (int b = 0; b < bits; b++) r |= ((v >> b) & 1) << (bits - 1 - b);
+    return r;
+  endfunction
+
+  function automatic logic [31:0] sample_of(int frame, int chirp, int x, int bin);
+    int unsigned h;
+    h = (frame * 7919 + chirp * 104729 + x * 1299709 + bin * 15485863) ^ 32'h2545f491;
+    h = h ^ (h >> 13);
+    h = h * 32'h5bd1e995;
+    h = h ^ (h >> 15);
+    return h;
+  endfunction
+
+  // EXPECTED CUBE
+  // Sample (chirp c, channel x) of bin r lands at cube_base + r * P + (c * NUM_RX + x) * 4.
+  addr_t  cube_base    [2];
+  int     frame_slot   [int];
+  bit     frame_aborted[int];
+  longint abort_cycle  [int];
+
+  function automatic addr_t sample_addr(int slot, int chirp, int x, int bin);
+    return cube_base[slot] + addr_t'(longint'(bin) * PLANE) + addr_t'((chirp * NUM_RX + x) * 4);
+  endfunction
+
+  // WRITE CLIENT
+  // Stands in for the memory port: random request acceptance, beats popped
+  // only for accepted bursts, dones in order after a random delay.
+  typedef struct {
+    addr_t addr;
+    int    slot;
+    int    beats_left;
+  } burst_t;
+
+  typedef struct {
+    longint at;
+    int     slot;
+  } pending_done_t;
+
+  burst_t               bursts                 [$];  // accepted, beats still to pop
+  pending_done_t        dones                  [$];  // popped, done still to return
+  int                   req_ready_percent = 70;
+  int                   pop_percent = 80;
+  bit                   inject_error = 1'b0;
+  logic          [31:0] mem                    [longint];  // 4-byte words written
+  int                   mem_writes             [longint];
+  int                   bursts_total = 0;
+  int                   outstanding            [2] = '{0, 0};
+  logic                 pop_gate;
+
+  function automatic int slot_of_addr(addr_t a);
+    return (a >= cube_base[1]) ? 1 : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    req_ready <= ($urandom_range(99) < req_ready_percent);
+    pop_gate  <= ($urandom_range(99) < pop_percent);
+  end
+
+  always_comb pop = bursts.size() != 0 && pop_gate;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Pop a beat of the oldest accepted burst
+      if (pop) begin
+        addr_t a;
+        a = bursts[0].addr + addr_t'((8 - bursts[0].beats_left) * 32);
+        if (wstrb != '0 && frame_aborted.exists(
+                slot_frame[bursts[0].slot]
+            ) && cycle > abort_cycle[slot_frame[bursts[0].slot]] + 1) begin
+          fail($sformatf(
+               "sample of aborted frame %0d written after the abort", slot_frame[bursts[0].slot]));
+        end
+        for (int w = 0; w < 8; w++) begin
+          logic [3:0] st;
+          st = wstrb[4*w+:4];
+          if (st == 4'hf) begin
+            longint key;
+            key = longint'(a) + 4 * w;
+            mem[key] = wdata[32*w+:32];
+            mem_writes[key] = mem_writes.exists(key) ? mem_writes[key] + 1 : 1;
+          end else if (st != 4'h0) begin
+            fail("partial strobe");
+          end
+        end
+        bursts[0].beats_left--;
+        if (bursts[0].beats_left == 0) begin
+          pending_done_t d;
+          d.at   = cycle + $urandom_range(60, 10);
+          d.slot = bursts[0].slot;
+          dones.push_back(d);
+          void'(bursts.pop_front());
+        end
+      end
+      // Accept a request
+      if (req_valid && req_ready) begin
+        burst_t b;
+        if (req.len != 4'd7) fail("burst length");
+        if (req.addr[7:0] != 8'h00) fail("burst not 256-byte aligned");
+        if ((req.addr & 40'hfff) + 256 > 4096) fail("burst crosses 4 KiB");
+        b.addr = req.addr;
+        b.slot = slot_of_addr(req.addr);
+        b.beats_left = 8;
+        bursts.push_back(b);
+        bursts_total++;
+        outstanding[b.slot]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    done <= 1'b0;
+    werr <= 1'b0;
+    if (rst_n && dones.size() != 0 && cycle >= dones[0].at && !done) begin
+      outstanding[dones[0].slot]--;
+      void'(dones.pop_front());
+      done <= 1'b1;
+      werr <= inject_error && ($urandom_range(99) < 20);
+    end
+  end
+
+  // COMPLETION EVENTS
+  int         front_done_count[int];  // by frame
+  int         abort_done_count[int];
+  int         slot_frame      [2];  // frame owning each slot
+  bit         slot_free       [2] = '{1'b1, 1'b1};
+  err_flags_t last_err        [2];
+  bit         err_seen        [2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (err_valid) begin
+        last_err[err_slot] = err_flags;
+        err_seen[err_slot] = 1'b1;
+      end
+      if (front_done) begin
+        int f;
+        f = slot_frame[front_done_slot];
+        front_done_count[f] = front_done_count.exists(f) ? front_done_count[f] + 1 : 1;
+        if (!err_seen[front_done_slot])
+          fail($sformatf("frame %0d done without its error flags", f));
+        if (outstanding[front_done_slot] != 0) fail("front done with writes outstanding");
+        err_seen[front_done_slot]  = 1'b0;
+        slot_free[front_done_slot] = 1'b1;
+      end
+      if (abort_done) begin
+        int f;
+        f = slot_frame[abort_done_slot];
+        abort_done_count[f] = abort_done_count.exists(f) ? abort_done_count[f] + 1 : 1;
+        if (outstanding[abort_done_slot] != 0) fail("abort done with writes outstanding");
+        slot_free[abort_done_slot] = 1'b1;
+      end
+    end
+  end
+
+  // DRIVER
+  // Beats are queued by the scenario and presented by a clocked process,
+  // with a random idle cycle now and then.
+  int        in_gap_percent = 10;
+  bin_beat_t in_queue            [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else if (!in_valid || in_ready) begin
+      if (in_queue.size() != 0 && $urandom_range(99) >= in_gap_percent) begin
+        in_beat  <= in_queue.pop_front();
+        in_valid <= 1'b1;
+      end else begin
+        in_valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic send_beat(bin_beat_t b);
+    in_queue.push_back(b);
+  endtask
+
+  // Waits until every queued beat has been taken
+  task automatic flush_input();
+    while (in_queue.size() != 0 || (in_valid && !in_ready)) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic send_chirp(int frame, int slot, int chirp, err_flags_t err);
+    bin_beat_t b;
+    b = '0;
+    b.desc.frame = FRAME_W'(frame);
+    b.desc.slot = 1'(slot);
+    b.desc.chirp = CHIRP_W'(chirp);
+    b.desc.loop = LOOP_W'(chirp / NUM_TX);
+    b.desc.tx = TX_W'(chirp % NUM_TX);
+    b.desc.n_log2 = NLOG2_W'(N_LOG2);
+    b.desc.last_chirp = chirp == CHIRPS - 1;
+    b.desc.err = err;
+    for (int j = 0; j < NUM_PAIRS; j++) begin
+      for (int p = 0; p < N; p++) begin
+        b.pair = PAIR_W'(j);
+        b.bin = RANGE_W'(bitrev(p, N_LOG2));
+        b.last = j == NUM_PAIRS - 1 && p == N - 1;
+        b.sample[0] = sample_of(frame, chirp, 2 * j, int'(b.bin));
+        b.sample[1] = sample_of(frame, chirp, 2 * j + 1, int'(b.bin));
+        send_beat(b);
+      end
+    end
+  endtask
+
+  task automatic send_frame(int frame, int slot, int chirps, int short_chirp = -1, int first = 0);
+    for (int c = first; c < first + chirps; c++) begin
+      err_flags_t err;
+      err = '0;
+      if (c == short_chirp) err.chirp_short = 1'b1;
+      if (frame == 1 && c == 5) err.range_overflow = 1'b1;
+      send_chirp(frame, slot, c, err);
+    end
+  endtask
+
+  task automatic claim_slot(int slot, int frame);
+    while (!slot_free[slot]) @(posedge clk);
+    slot_free[slot]   = 1'b0;
+    slot_frame[slot]  = frame;
+    frame_slot[frame] = slot;
+  endtask
+
+  // The abort comes while beats of the frame are still queued
+  task automatic send_abort(int frame, int slot);
+    while (in_queue.size() > 3 * N) @(posedge clk);
+    abort <= 1'b1;
+    abort_slot <= 1'(slot);
+    abort_frame <= FRAME_W'(frame);
+    @(posedge clk);
+    abort <= 1'b0;
+    frame_aborted[frame] = 1'b1;
+    abort_cycle[frame]   = cycle;
+  endtask
+
+  // CHECKS
+  task automatic check_frame(int frame, bit expect_all);
+    int slot;
+    int missing = 0;
+    int wrong = 0;
+    int written = 0;
+    slot = frame_slot[frame];
+    for (int c = 0; c < CHIRPS; c++) begin
+      for (int x = 0; x < NUM_RX; x++) begin
+        for (int r = 0; r < N; r++) begin
+          longint key;
+          key = longint'(sample_addr(slot, c, x, r));
+          if (mem_writes.exists(key)) begin
+            if (mem_writes[key] != 1) begin
+              if (wrong++ < 5)
+                fail($sformatf(
+                     "frame %0d chirp %0d ch %0d bin %0d written %0d times",
+                     frame,
+                     c,
+                     x,
+                     r,
+                     mem_writes[key]
+                     ));
+            end else if (mem[key] != sample_of(frame, c, x, r)) begin
+              if (wrong++ < 5)
+                fail($sformatf(
+                     "frame %0d chirp %0d ch %0d bin %0d: %08h expected %08h",
+                     frame,
+                     c,
+                     x,
+                     r,
+                     mem[key],
+                     sample_of(
+                         frame, c, x, r
+                     )
+                     ));
+            end
+            mem_writes.delete(key);
+            written++;
+          end else if (expect_all) begin
+            if (missing++ < 5)
+              fail($sformatf("frame %0d chirp %0d ch %0d bin %0d never written", frame, c, x, r));
+          end
+        end
+      end
+    end
+    $display("frame %0d checked, %0d samples written, %0d missing, %0d wrong", frame, written,
+             missing, wrong);
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    flush_input();
+    while (quiet < 200) begin
+      @(posedge clk);
+      quiet = (bursts.size() == 0 && dones.size() == 0 && !req_valid) ? quiet + 1 : 0;
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    err_flags_t want;
+    in_beat = '0;
+    abort = 1'b0;
+    abort_slot = 1'b0;
+    abort_frame = '0;
+    ctx = '0;
+    cube_base[0] = 40'h01_0000_0000;
+    cube_base[1] = 40'h02_0040_0000;
+    for (int s = 0; s < 2; s++) begin
+      ctx[s].cube_base   = cube_base[s];
+      ctx[s].prof.n_log2 = NLOG2_W'(N_LOG2);
+      ctx[s].prof.l_log2 = NLOG2_W'(L_LOG2);
+    end
+    process::self().srandom(32'd7);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Two frames back to back on both slots, one chirp flagged short
+    claim_slot(0, 0);
+    ctx[0].frame = 16'd0;
+    send_frame(0, 0, CHIRPS, 7);
+    claim_slot(1, 1);
+    ctx[1].frame = 16'd1;
+    send_frame(1, 1, CHIRPS);
+    wait_idle();
+    check_frame(0, 1);
+    check_frame(1, 1);
+    if (front_done_count[0] != 1 || front_done_count[1] != 1) fail("front done of frames 0 and 1");
+    want = '0;
+    want.range_overflow = 1'b1;
+    if (last_err[1] != want) fail($sformatf("frame 1 flags %h", last_err[1]));
+
+    want = '0;
+    want.chirp_short = 1'b1;
+    if (last_err[0] != want) fail($sformatf("frame 0 flags %h", last_err[0]));
+
+    // Abort in mid-frame, with later chirps of the frame still arriving
+    claim_slot(0, 2);
+    send_frame(2, 0, CHIRPS / 2 + 1);
+    send_abort(2, 0);
+    send_frame(2, 0, 3, -1, CHIRPS / 2 + 1);
+    wait_idle();
+    if (!abort_done_count.exists(2) || abort_done_count[2] != 1) fail("abort done of frame 2");
+    if (front_done_count.exists(2)) fail("front done for aborted frame 2");
+    check_frame(2, 0);
+    claim_slot(0, 3);
+    send_frame(3, 0, CHIRPS);
+    wait_idle();
+    check_frame(3, 1);
+    if (front_done_count[3] != 1) fail("front done of frame 3");
+
+    // Abort of a frame not seen yet, its chirps arriving afterwards
+    claim_slot(1, 4);
+    send_abort(4, 1);
+    repeat (20) @(posedge clk);
+    if (!abort_done_count.exists(4)) fail("abort done of an unseen frame");
+    send_frame(4, 1, 4);
+    wait_idle();
+    check_frame(4, 0);
+    claim_slot(1, 5);
+    inject_error = 1'b1;
+    send_frame(5, 1, CHIRPS);
+    wait_idle();
+    check_frame(5, 1);
+    if (front_done_count[5] != 1) fail("front done of frame 5");
+    if (!last_err[1].axi_error) fail("write error not flagged in frame 5");
+
+    // Abort of the next frame while the previous one still drains under a
+    // slow write client, then a full frame on the aborted slot
+    inject_error = 1'b0;
+    pop_percent  = 5;
+    claim_slot(0, 6);
+    send_frame(6, 0, CHIRPS);
+    claim_slot(1, 7);
+    send_frame(7, 1, TILE_CHIRPS + 1);
+    // Abort once bursts of frame 7 are being requested ahead of the last
+    // beats of frame 6
+    while (!(u_dut.req_tile_q != u_dut.data_tile_q && u_dut.tile_state_q[u_dut.req_tile_q] == 2'd2 &&
+             u_dut.tile_tag_q[u_dut.req_tile_q].frame == 16'd7)) begin
+      @(posedge clk);
+    end
+    abort <= 1'b1;
+    abort_slot <= 1'b1;
+    abort_frame <= 16'd7;
+    @(posedge clk);
+    abort <= 1'b0;
+    frame_aborted[7] = 1'b1;
+    abort_cycle[7] = cycle;
+    pop_percent = 80;
+    claim_slot(1, 8);
+    wait_idle();
+    check_frame(6, 1);
+    check_frame(7, 0);
+    send_frame(8, 1, CHIRPS);
+    wait_idle();
+    check_frame(8, 1);
+    if (front_done_count[6] != 1 || front_done_count[8] != 1) fail("front done of frames 6 and 8");
+
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+
+    // Reset while a frame drains, then a frame from the first cycle after it
+    claim_slot(0, 9);
+    send_frame(9, 0, 2 * TILE_CHIRPS);
+    begin
+      int start_bursts;
+      start_bursts = bursts_total;
+      while (bursts_total < start_bursts + 20) @(posedge clk);
+    end
+    rst_n <= 1'b0;
+    @(posedge clk);
+    in_queue.delete();
+    bursts.delete();
+    dones.delete();
+    outstanding = '{0, 0};
+    slot_free = '{1'b1, 1'b1};
+    err_seen = '{1'b0, 1'b0};
+    repeat (3) @(posedge clk);
+    mem.delete();
+    mem_writes.delete();
+    claim_slot(0, 10);
+    send_frame(10, 0, CHIRPS);
+    // Release between clock edges with the first beat already valid
+    @(negedge clk);
+    rst_n <= 1'b1;
+    in_beat <= in_queue.pop_front();
+    in_valid <= 1'b1;
+    wait_idle();
+    check_frame(10, 1);
+    if (front_done_count[10] != 1) fail("front done of frame 10 after reset");
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+    $display("%0d bursts", bursts_total);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1083 @@
+module tb_ingress;
+  import sgr_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned MAX_FRAMES = 64;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "TEST FAILED watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // DUT
+  logic       [NUM_PORTS-1:0]                  tvalid;
+  logic       [NUM_PORTS-1:0]                  tready;
+  logic       [NUM_PORTS-1:0][AXIS_DATA_W-1:0] tdata;
+  logic       [NUM_PORTS-1:0][AXIS_USER_W-1:0] tuser;
+  logic       [NUM_PORTS-1:0]                  tlast;
+  logic                                        frame_start;
+  logic                                        frame_grant;
+  logic                                        frame_slot;
+  logic       [  FRAME_W-1:0]                  frame_num;
+  profile_t                                    frame_prof;
+  logic                                        frame_abort;
+  logic                                        frame_abort_slot;
+  logic       [  FRAME_W-1:0]                  frame_abort_num;
+  logic                                        frame_end;
+  logic                                        frame_end_slot;
+  logic       [         31:0]                  frame_end_sat;
+  logic                                        beat_valid;
+  logic                                        beat_ready;
+  pair_beat_t                                  beat;
+  logic       [   NUM_RX-1:0][           15:0] sat_count;
+  logic                                        busy;
+
+  sgr_ingress u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .s_axis_tvalid_i   (tvalid),
+    .s_axis_tready_o   (tready),
+    .s_axis_tdata_i    (tdata),
+    .s_axis_tuser_i    (tuser),
+    .s_axis_tlast_i    (tlast),
+    .frame_start_o     (frame_start),
+    .frame_grant_i     (frame_grant),
+    .frame_slot_i      (frame_slot),
+    .frame_num_i       (frame_num),
+    .frame_prof_i      (frame_prof),
+    .frame_abort_o     (frame_abort),
+    .frame_abort_slot_o(frame_abort_slot),
+    .frame_abort_num_o (frame_abort_num),
+    .frame_end_o       (frame_end),
+    .frame_end_slot_o  (frame_end_slot),
+    .frame_end_sat_o   (frame_end_sat),
+    .beat_valid_o      (beat_valid),
+    .beat_ready_i      (beat_ready),
+    .beat_o            (beat),
+    .sat_count_o       (sat_count),
+    .busy_o            (busy)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $fatal(1, "TEST FAILED too many errors");
+    end
+  endtask
+
+  // REQUEST SCRIPT
+  // Each frame request takes the next entry: grant or refuse, and the
+  // profile it gets. Loops below the legal minimum keep frames short, which
+  // ingress accepts because the profile check belongs to the sequencer.
+  typedef struct {
+    bit grant;
+    int n_log2;
+    int l_log2;
+    int timeout;
+    bit overflow;  // the scenario expects a chirp buffer overflow in this frame
+  } request_t;
+
+  request_t requests[$];
+
+  // SEQUENCER STUB
+  int stub_requests = 0;
+  int stub_grants = 0;
+  bit [1:0] slot_busy = '0;
+  int slot_frame[2];
+
+  always_comb begin
+    request_t r;
+    r = (stub_requests < requests.size()) ? requests[stub_requests] : '{0, 7, 1, 0, 0};
+    frame_grant = r.grant && (slot_busy != 2'b11);
+    frame_slot = slot_busy[0];
+    frame_num = FRAME_W'(stub_grants);
+    frame_prof = '0;
+    frame_prof.n_log2 = NLOG2_W'(r.n_log2);
+    frame_prof.l_log2 = NLOG2_W'(r.l_log2);
+    frame_prof.chirp_timeout = 16'(r.timeout);
+    frame_prof.rwin_bank = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (frame_start) begin
+        if (stub_requests >= requests.size()) begin
+          fail("frame request beyond the script");
+        end else if (requests[stub_requests].grant && slot_busy == 2'b11) begin
+          fail("no free slot for a scripted grant");
+        end
+        if (frame_grant) begin
+          slot_busy[frame_slot] <= 1'b1;
+          slot_frame[frame_slot] = stub_grants;
+          stub_grants++;
+        end
+        stub_requests++;
+      end
+      if (frame_end) begin
+        slot_busy[frame_end_slot] <= 1'b0;
+      end
+      if (frame_abort) begin
+        slot_busy[frame_abort_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // SAMPLE DATA
+  // A fixed function of frame, chirp, channel and index, with an offset per
+  // channel for the DC sums and the odd full-scale value.
+  function automatic logic [31:0] sample_of(int frame, int chirp, int x, int n);
+    int unsigned h;
+    logic signed [15:0] i;
+    logic signed [15:0] q;
+    h = (frame * 7919 + chirp * 104729 + x * 1299709 + n * 15485863) ^ 32'h5bd1e995;
+    h = h ^ (h >> 13);
+    h = h * 32'h5bd1e995;
+    h = h ^ (h >> 15);
+    i = 16'(int'(h[11:0]) - 2048 + x * 300);
+    q = 16'(int'(h[23:12]) - 2048 - x * 200);
+    if (h[31:26] == 6'd0) begin
+      i = 16'sh7fff;
+    end
+    if (h[31:26] == 6'd1) begin
+      q = 16'sh8000;
+    end
+    return {q, i};
+  endfunction
+
+  // STIMULUS QUEUES
+  typedef struct packed {
+    logic valid;
+    logic [AXIS_DATA_W-1:0] data;
+    logic [AXIS_USER_W-1:0] user;
+    logic last;
+  } item_t;
+
+  item_t port_items[NUM_PORTS][$];
+  int    data_frame = 0;  // frame id used in the sample function
+
+  function automatic item_t idle_item();
+    item_t it;
+    it = '0;
+    return it;
+  endfunction
+
+  function automatic item_t beat_item(int p, int frame, int chirp, int n, bit fs, bit cs, int tx,
+                                      bit last);
+    item_t it;
+    it.valid = 1'b1;
+    for (int c = 0; c < 4; c++) begin
+      it.data[32*c+:32] = sample_of(frame, chirp, 4 * p + c, n);
+    end
+    it.user = '0;
+    it.user[TUSER_FRAME_BIT] = fs;
+    it.user[TUSER_CHIRP_BIT] = cs || fs;
+    it.user[TUSER_TX_LSB+:TX_W] = TX_W'(tx);
+    it.last = last;
+    return it;
+  endfunction
+
+  // Chirp variants on one port
+  typedef struct {
+    int beats;  // beats sent
+    bit tlast;  // TLAST on the last beat sent
+    int tx;  // -1 for the expected slot
+    int gap_at;  // beat index before which a gap is inserted, -1 none
+    int gap;
+  } chirp_shape_t;
+
+  function automatic chirp_shape_t normal_shape(int n);
+    chirp_shape_t s;
+    s.beats = n;
+    s.tlast = 1'b1;
+    s.tx = -1;
+    s.gap_at = -1;
+    s.gap = 0;
+    return s;
+  endfunction
+
+  // One chirp on one port, padded with idle cycles to the chirp period
+  task automatic put_chirp(int p, int frame, int chirp, bit fs, chirp_shape_t s, int period);
+    int used = 0;
+    int tx;
+    tx = (s.tx < 0) ? chirp % NUM_TX : s.tx;
+    for (int n = 0; n < s.beats; n++) begin
+      if (n == s.gap_at) begin
+        repeat (s.gap) port_items[p].push_back(idle_item());
+        used += s.gap;
+      end
+      port_items[p].push_back(
+          beat_item(p, frame, chirp, n, fs && n == 0, n == 0, tx, s.tlast && n == s.beats - 1));
+      used++;
+    end
+    while (used < period) begin
+      port_items[p].push_back(idle_item());
+      used++;
+    end
+  endtask
+
+  task automatic put_idle(int p, int cycles);
+    repeat (cycles) port_items[p].push_back(idle_item());
+  endtask
+
+  // Pads every port to the same length
+  task automatic align_ports();
+    int longest = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_items[p].size() > longest) longest = port_items[p].size();
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_idle(p, longest - port_items[p].size());
+    end
+  endtask
+
+  // REFERENCE MODEL
+  // The framing rules of the specification, applied to the same beats the
+  // driver sends, one cycle at a time across all ports.
+  typedef struct {
+    int num;  // frame number, -1 when refused
+    int n_log2;
+    int l_log2;
+    int timeout;
+    bit aborted;
+    bit ended;
+    bit long_flag;
+    int ports_done;
+    int sat_ch[NUM_RX];
+  } mframe_t;
+
+  class mchirp_t;
+    int frame;  // model frame index
+    int chirp;
+    int count[NUM_PORTS];
+    bit closed[NUM_PORTS];
+    bit short_flag;
+    bit slot_error;
+    bit sat;
+    logic [AXIS_DATA_W-1:0] data[NUM_PORTS][RANGE_MAX];
+  endclass
+
+  typedef struct {
+    int state;   // 0 wait, 1 active, 2 done
+    int frame;
+    bit open;
+    int count;
+    int chirp;
+    int idle;
+    bit excess;
+    bit behind;
+  } mport_t;
+
+  mframe_t mframes               [        $];
+  mchirp_t mchirps               [int];
+  mport_t  mports                [NUM_PORTS];
+  int      latest = -1;
+  int      model_requests = 0;
+  int      stub_model_grants = 0;
+  int      expected_chirps       [        $];  // keys of complete chirps in output order
+  int      expected_ends         [        $];  // model frame indices in end order
+  int      expected_aborts       [        $];
+
+  function automatic int chirp_key(int f, int c);
+    return f * 8192 + c;
+  endfunction
+
+  function automatic int total_chirps(int f);
+    return NUM_TX << mframes[f].l_log2;
+  endfunction
+
+  task automatic model_close(int p, bit short_flag);
+    int key;
+    key = chirp_key(mports[p].frame, mports[p].chirp);
+    mchirps[key].closed[p] = 1'b1;
+    mchirps[key].count[p] = mports[p].count;
+    if (short_flag) mchirps[key].short_flag = 1'b1;
+    mports[p].open = 1'b0;
+    mports[p].chirp++;
+    begin
+      bit all_closed = 1'b1;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (!mchirps[key].closed[q]) all_closed = 1'b0;
+      end
+      if (all_closed && !mframes[mports[p].frame].aborted) expected_chirps.push_back(key);
+    end
+    if (mports[p].chirp == total_chirps(mports[p].frame)) begin
+      mports[p].state  = 2;
+      mports[p].excess = 1'b0;
+      mframes[mports[p].frame].ports_done++;
+      if (mframes[mports[p].frame].ports_done == NUM_PORTS && !mframes[mports[p].frame].aborted) begin
+        mframes[mports[p].frame].ended = 1'b1;
+        expected_ends.push_back(mports[p].frame);
+      end
+    end
+  endtask
+
+  task automatic model_abort(int f);
+    if (!mframes[f].aborted && !mframes[f].ended) begin
+      mframes[f].aborted = 1'b1;
+      if (mframes[f].num >= 0) expected_aborts.push_back(f);
+    end
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (mports[q].frame == f && mports[q].state != 0) begin
+        mports[q].state = 0;
+        mports[q].open  = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic model_write(int p, item_t it);
+    int key;
+    key = chirp_key(mports[p].frame, mports[p].chirp);
+    mchirps[key].data[p][mports[p].count] = it.data;
+    for (int c = 0; c < 4; c++) begin
+      logic signed [15:0] i;
+      logic signed [15:0] q;
+      int n;
+      i = it.data[32*c+:16];
+      q = it.data[32*c+16+:16];
+      n = int'(i == 16'sh7fff || i == 16'sh8000) + int'(q == 16'sh7fff || q == 16'sh8000);
+      if (n != 0) mchirps[key].sat = 1'b1;
+      mframes[mports[p].frame].sat_ch[4*p+c] += n;
+    end
+    mports[p].count++;
+  endtask
+
+  task automatic model_start_chirp(int p, item_t it);
+    int key;
+    int f;
+    f   = mports[p].frame;
+    key = chirp_key(f, mports[p].chirp);
+    if (!mchirps.exists(key)) begin
+      mchirp_t mc;
+      mc = new();
+      mc.frame = f;
+      mc.chirp = mports[p].chirp;
+      mc.short_flag = 1'b0;
+      mc.slot_error = 1'b0;
+      mc.sat = 1'b0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        mc.count[q]  = 0;
+        mc.closed[q] = 1'b0;
+      end
+      mchirps[key] = mc;
+    end
+    if (int'(it.user[TUSER_TX_LSB+:TX_W]) != mports[p].chirp % NUM_TX) begin
+      mchirps[key].slot_error = 1'b1;
+    end
+    mports[p].open  = 1'b1;
+    mports[p].count = 0;
+    model_write(p, it);
+  endtask
+
+  task automatic model_cycle(item_t items[NUM_PORTS]);
+    int new_frame = -1;
+    bit requested[NUM_PORTS];
+    int old_latest;
+    old_latest = latest;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      item_t it;
+      bit fs;
+      bit cs;
+      it = items[p];
+      requested[p] = 1'b0;
+      fs = it.valid && it.user[TUSER_FRAME_BIT];
+      cs = it.valid && (it.user[TUSER_CHIRP_BIT] || fs);
+
+      // timeout
+      if (!it.valid && mports[p].state == 1 && mports[p].open) begin
+        mports[p].idle++;
+        if (mframes[mports[p].frame].timeout != 0 &&
+            mports[p].idle == mframes[mports[p].frame].timeout) begin
+          model_close(p, 1'b1);
+        end
+      end
+      if (it.valid) mports[p].idle = 0;
+
+      if (cs && mports[p].state == 1 && mports[p].open) begin
+        model_close(p, 1'b1);
+      end
+
+      if (fs) begin
+        if (mports[p].state == 1) model_abort(mports[p].frame);
+        if (mports[p].behind) begin
+          mports[p].frame = old_latest;
+        end else begin
+          if (new_frame < 0) begin
+            mframe_t  mf;
+            request_t r;
+            r = requests[model_requests++];
+            mf.num = -1;
+            if (r.grant) begin
+              mf.num = stub_model_grants;
+              stub_model_grants++;
+            end
+            mf.n_log2  = r.n_log2;
+            mf.l_log2  = r.l_log2;
+            mf.timeout = r.timeout;
+            mf.aborted = r.overflow || !r.grant;
+            if (r.overflow) expected_aborts.push_back(mframes.size());
+            mf.ended = 1'b0;
+            mf.long_flag = 1'b0;
+            mf.ports_done = 0;
+            for (int x = 0; x < NUM_RX; x++) mf.sat_ch[x] = 0;
+            mframes.push_back(mf);
+            new_frame = mframes.size() - 1;
+          end
+          mports[p].frame = new_frame;
+          requested[p] = 1'b1;
+        end
+        mports[p].behind = 1'b0;
+        mports[p].state  = mframes[mports[p].frame].aborted ? 0 : 1;
+        mports[p].chirp  = 0;
+        mports[p].open   = 1'b0;
+        mports[p].excess = 1'b0;
+        if (mports[p].state == 1) model_start_chirp(p, it);
+      end else if (cs) begin
+        if (mports[p].state == 1) model_start_chirp(p, it);
+        else if (mports[p].state == 2) mports[p].excess = 1'b1;
+      end else if (it.valid) begin
+        if (mports[p].state == 1 && mports[p].open) begin
+          model_write(p, it);
+          if (mports[p].count == (1 << mframes[mports[p].frame].n_log2)) begin
+            model_close(p, 1'b0);
+          end else if (it.last) begin
+            model_close(p, 1'b1);
+          end
+        end else if (mports[p].state == 1 || (mports[p].state == 2 && !mports[p].excess)) begin
+          mframes[mports[p].frame].long_flag = 1'b1;
+        end
+      end
+    end
+    if (new_frame >= 0) begin
+      latest = new_frame;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!requested[p]) mports[p].behind = 1'b1;
+      end
+    end
+  endtask
+
+  // RESET IN TRAFFIC
+  // The block is reset before the item at a given position, and the model
+  // forgets the open frame, which produces no further event.
+  int reset_at[int];  // item position to reset length in cycles
+  int items_driven = 0;
+
+  task automatic put_reset(int cycles);
+    align_ports();
+    reset_at[port_items[0].size()] = cycles;
+  endtask
+
+  task automatic model_reset();
+    foreach (mframes[f]) begin
+      if (!mframes[f].ended) mframes[f].aborted = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mports[p].state  = 0;
+      mports[p].frame  = -1;
+      mports[p].open   = 0;
+      mports[p].behind = 0;
+      mports[p].excess = 0;
+      mports[p].idle   = 0;
+    end
+    latest = -1;
+    expected_chirps.delete();
+    check_key = -1;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    if (verbose) $display("cycle %0d: reset, output valid %0b", cycle, beat_valid);
+    tvalid <= '0;
+    rst_n  <= 1'b0;
+    model_reset();
+    slot_busy <= '0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // DRIVER
+  task automatic drive_all();
+    while (1) begin
+      item_t items[NUM_PORTS];
+      bit any = 1'b0;
+      if (reset_at.exists(items_driven)) apply_reset(reset_at[items_driven]);
+      items_driven++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_items[p].size() != 0) begin
+          items[p] = port_items[p].pop_front();
+          any = 1'b1;
+        end else begin
+          items[p] = idle_item();
+        end
+      end
+      if (!any) break;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        tvalid[p] <= items[p].valid;
+        tdata[p]  <= items[p].data;
+        tuser[p]  <= items[p].user;
+        tlast[p]  <= items[p].last;
+      end
+      model_cycle(items);
+      @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (items[p].valid && !tready[p]) fail("TREADY low out of reset");
+      end
+    end
+    tvalid <= '0;
+  endtask
+
+  // CONSUMER
+  int ready_percent = 90;
+
+  always @(posedge clk) begin
+    beat_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // CHECKER
+  // Slot of a granted frame number
+  int number_slot[int];
+
+  always @(posedge clk) begin
+    if (rst_n && frame_start && frame_grant) number_slot[int'(frame_num)] = int'(frame_slot);
+  end
+
+  function automatic int slot_of_number(int num);
+    return number_slot.exists(num) ? number_slot[num] : -1;
+  endfunction
+
+  int got_frames_long[int];  // frame number to OR of chirp_long
+  int check_key = -1;
+  int check_pair = 0;
+  int check_index = 0;
+  int chirps_checked = 0;
+  bit verbose = 0;
+  int beats_skipped = 0;
+  bit aborted_num[int];
+
+  function automatic int num_of(int f);
+    return mframes[f].num;
+  endfunction
+
+  function automatic bit is_aborted_number(int num);
+    foreach (mframes[f]) begin
+      if (mframes[f].num == num && mframes[f].aborted) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (verbose && (u_dut.port_overflow != 0 || u_dut.start_abort_now != 0)) begin
+      $display("cycle %0d: overflow %b start_abort %b busy %b tag_valid %b reading %b", cycle,
+               u_dut.port_overflow, u_dut.start_abort_now, u_dut.bank_busy_q, u_dut.tag_valid_q,
+               u_dut.reading_q);
+      $display(
+          "  rd_active %b half %0d pair %0d index %0d out_valid %b out_last %b closed %b counts %p",
+          u_dut.rd_active_q, u_dut.rd_half_q, u_dut.rd_pair_q, u_dut.rd_index_q, u_dut.out_valid_q,
+          u_dut.out_last_q, u_dut.bank_closed_q, u_dut.bank_count_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && beat_valid && beat_ready) begin
+      check_beat();
+    end
+  end
+
+  task automatic check_beat();
+    mchirp_t mc;
+    int f;
+    int n;
+    if (is_aborted_number(int'(beat.desc.frame))) begin
+      beats_skipped++;
+      return;
+    end
+    if (check_key < 0) begin
+      while (expected_chirps.size() != 0 && mframes[mchirps[expected_chirps[0]].frame].aborted) begin
+        void'(expected_chirps.pop_front());
+      end
+      if (expected_chirps.size() == 0) begin
+        fail($sformatf("unexpected beat of frame %0d chirp %0d", beat.desc.frame, beat.desc.chirp));
+        return;
+      end
+      check_key = expected_chirps.pop_front();
+      if (verbose)
+        $display(
+            "cycle %0d: chirp %0d of frame %0d starts",
+            cycle,
+            mchirps[check_key].chirp,
+            num_of(
+                mchirps[check_key].frame
+            )
+        );
+      check_pair  = 0;
+      check_index = 0;
+    end
+    mc = mchirps[check_key];
+    f  = mc.frame;
+    n  = 1 << mframes[f].n_log2;
+    got_frames_long[num_of(f)] |= int'(beat.desc.err.chirp_long);
+
+    if (int'(beat.desc.frame) != num_of(f) || int'(beat.desc.chirp) != mc.chirp) begin
+      fail($sformatf(
+           "beat of frame %0d chirp %0d, expected frame %0d chirp %0d",
+           beat.desc.frame,
+           beat.desc.chirp,
+           num_of(
+               f
+           ),
+           mc.chirp
+           ));
+    end
+    if (beat.desc.slot != 1'(slot_of_number(num_of(f)))) fail("slot of the chirp");
+    if (int'(beat.desc.loop) != mc.chirp / NUM_TX || int'(beat.desc.tx) != mc.chirp % NUM_TX) begin
+      fail($sformatf("loop %0d tx %0d of chirp %0d", beat.desc.loop, beat.desc.tx, mc.chirp));
+    end
+    if (int'(beat.desc.n_log2) != mframes[f].n_log2) fail("n_log2");
+    if (beat.desc.last_chirp != (mc.chirp == total_chirps(f) - 1)) fail("last_chirp");
+    if (beat.desc.err.chirp_short != mc.short_flag) begin
+      fail($sformatf(
+           "chirp_short %0b expected %0b on chirp %0d",
+           beat.desc.err.chirp_short,
+           mc.short_flag,
+           mc.chirp
+           ));
+    end
+    if (beat.desc.err.slot_error != mc.slot_error) begin
+      fail($sformatf("slot_error on chirp %0d", mc.chirp));
+    end
+    if (beat.desc.err.adc_saturation != mc.sat)
+      fail($sformatf("adc_saturation on chirp %0d", mc.chirp));
+    if (int'(beat.pair) != check_pair || int'(beat.index) != check_index) begin
+      fail($sformatf(
+           "pair %0d index %0d, expected %0d %0d", beat.pair, beat.index, check_pair, check_index));
+    end
+    if (beat.last != (check_pair == NUM_PAIRS - 1 && check_index == n - 1)) fail("last flag");
+
+    for (int k = 0; k < 2; k++) begin
+      int x;
+      int p;
+      logic [31:0] want;
+      longint sum_i;
+      longint sum_q;
+      x = 2 * check_pair + k;
+      p = x / 4;
+      want = '0;
+      sum_i = 0;
+      sum_q = 0;
+      if (!mc.slot_error) begin
+        if (check_index < mc.count[p]) want = mc.data[p][check_index][32*(x%4)+:32];
+        for (int j = 0; j < mc.count[p]; j++) begin
+          sum_i += longint'($signed(mc.data[p][j][32*(x%4)+:16]));
+          sum_q += longint'($signed(mc.data[p][j][32*(x%4)+16+:16]));
+        end
+      end
+      if (beat.sample[k] != want) begin
+        fail($sformatf(
+             "chirp %0d channel %0d index %0d: %08h expected %08h",
+             mc.chirp,
+             x,
+             check_index,
+             beat.sample[k],
+             want
+             ));
+      end
+      if (check_index == 0 && (longint'($signed(
+              beat.sum_i[k]
+          )) != sum_i || longint'($signed(
+              beat.sum_q[k]
+          )) != sum_q)) begin
+        fail($sformatf(
+             "chirp %0d channel %0d sums %0d %0d expected %0d %0d",
+             mc.chirp,
+             x,
+             $signed(
+                 beat.sum_i[k]
+             ),
+             $signed(
+                 beat.sum_q[k]
+             ),
+             sum_i,
+             sum_q
+             ));
+      end
+    end
+
+    if (check_index == n - 1) begin
+      check_index = 0;
+      check_pair++;
+      if (check_pair == NUM_PAIRS) begin
+        check_key = -1;
+        chirps_checked++;
+      end
+    end else begin
+      check_index++;
+    end
+  endtask
+
+  // FRAME EVENTS
+  int got_ends[$];
+  int got_end_sat[$];
+  logic [NUM_RX-1:0][15:0] got_sat_counts[$];
+  int got_aborts[$];
+  int end_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (verbose && frame_end) $display("cycle %0d: frame end slot %0d", cycle, frame_end_slot);
+      if (verbose && frame_abort) $display("cycle %0d: frame abort %0d", cycle, frame_abort_num);
+      if (verbose && frame_start)
+        $display(
+            "cycle %0d: frame request grant %0d slot %0d num %0d",
+            cycle,
+            frame_grant,
+            frame_slot,
+            frame_num
+        );
+      if (frame_end) begin
+        got_ends.push_back(slot_frame[frame_end_slot]);
+        got_end_sat.push_back(int'(frame_end_sat));
+        end_pending = 2;
+      end
+      if (end_pending != 0) begin
+        end_pending--;
+        if (end_pending == 0) got_sat_counts.push_back(sat_count);
+      end
+      if (frame_abort) begin
+        got_aborts.push_back(int'(frame_abort_num));
+        if (slot_frame[frame_abort_slot] != int'(frame_abort_num))
+          fail("abort slot and number disagree");
+      end
+    end
+  end
+
+  task automatic check_frames();
+    if (got_ends.size() != expected_ends.size()) begin
+      fail($sformatf("%0d frame ends, expected %0d", got_ends.size(), expected_ends.size()));
+    end
+    foreach (expected_ends[i]) begin
+      int f;
+      int total = 0;
+      f = expected_ends[i];
+      for (int x = 0; x < NUM_RX; x++) total += mframes[f].sat_ch[x];
+      if (i < got_ends.size()) begin
+        if (got_ends[i] != mframes[f].num) begin
+          fail($sformatf("frame end %0d for frame %0d, expected %0d", i, got_ends[i], mframes[f].num
+               ));
+        end
+        if (got_end_sat[i] != total) begin
+          fail($sformatf(
+               "frame %0d saturation total %0d expected %0d", mframes[f].num, got_end_sat[i], total
+               ));
+        end
+        for (int x = 0; x < NUM_RX; x++) begin
+          int want;
+          want = (mframes[f].sat_ch[x] > 65535) ? 65535 : mframes[f].sat_ch[x];
+          if (int'(got_sat_counts[i][x]) != want) begin
+            fail($sformatf(
+                 "frame %0d ADC_SAT[%0d] %0d expected %0d",
+                 mframes[f].num,
+                 x,
+                 got_sat_counts[i][x],
+                 want
+                 ));
+          end
+        end
+      end
+      if (got_frames_long.exists(
+              mframes[f].num
+          ) && got_frames_long[mframes[f].num] != int'(mframes[f].long_flag)) begin
+        fail($sformatf(
+             "frame %0d chirp_long %0d expected %0b",
+             mframes[f].num,
+             got_frames_long[mframes[f].num],
+             mframes[f].long_flag
+             ));
+      end
+    end
+    if (got_aborts.size() != expected_aborts.size()) begin
+      fail($sformatf("%0d aborts, expected %0d", got_aborts.size(), expected_aborts.size()));
+    end
+    foreach (expected_aborts[i]) begin
+      if (i < got_aborts.size() && got_aborts[i] != mframes[expected_aborts[i]].num) begin
+        fail($sformatf(
+             "abort of frame %0d, expected %0d", got_aborts[i], mframes[expected_aborts[i]].num));
+      end
+    end
+    if (expected_chirps.size() != 0 || check_key >= 0) begin
+      fail($sformatf("%0d chirps never came out", expected_chirps.size() + (check_key >= 0)));
+    end
+  endtask
+
+  // SCENARIOS
+  int n_default = 128;
+  int period;
+
+  // A frame on every port with optional per-port changes
+  typedef struct {
+    int chirps;  // chirps sent per port
+    int n;
+    int skew[NUM_PORTS];
+    int special_port;
+    int special_chirp;
+    chirp_shape_t special;
+  } frame_plan_t;
+
+  function automatic frame_plan_t plain_plan(int l_log2, int n);
+    frame_plan_t fp;
+    fp.chirps = NUM_TX << l_log2;
+    fp.n = n;
+    for (int p = 0; p < NUM_PORTS; p++) fp.skew[p] = 0;
+    fp.special_port = -1;
+    fp.special_chirp = -1;
+    fp.special = normal_shape(n);
+    return fp;
+  endfunction
+
+  task automatic put_frame(frame_plan_t fp, int period_cycles);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_idle(p, fp.skew[p]);
+      for (int c = 0; c < fp.chirps; c++) begin
+        chirp_shape_t s;
+        s = (p == fp.special_port && c == fp.special_chirp) ? fp.special : normal_shape(fp.n);
+        put_chirp(p, data_frame, c, c == 0, s, period_cycles);
+      end
+    end
+    data_frame++;
+    align_ports();
+  endtask
+
+  // Gap between frames, long enough for the last chirp to be read
+  task automatic put_gap(int cycles);
+    for (int p = 0; p < NUM_PORTS; p++) put_idle(p, cycles);
+  endtask
+
+  function automatic request_t req(bit grant, int n_log2, int l_log2, int timeout = 0,
+                                   bit overflow = 0);
+    request_t r;
+    r.grant = grant;
+    r.n_log2 = n_log2;
+    r.l_log2 = l_log2;
+    r.timeout = timeout;
+    r.overflow = overflow;
+    return r;
+  endfunction
+
+  task automatic run_framing();
+    frame_plan_t fp;
+    int n;
+    n = n_default;
+    period = n * NUM_RX + 64;
+
+    // Normal frames, the second at twice the range size
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+    requests.push_back(req(1, 8, 1));
+    put_frame(plain_plan(1, 2 * n), 2 * period);
+    put_gap(2 * period);
+
+    // Short chirp with TLAST
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.special_port = NUM_PORTS - 1;
+    fp.special_chirp = 5;
+    fp.special.beats = n - 40;
+    put_frame(fp, period);
+
+    // Lost TLAST in mid-frame: the last 10 beats and TLAST are missing
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.special_port = 0;
+    fp.special_chirp = 9;
+    fp.special.beats = n - 10;
+    fp.special.tlast = 1'b0;
+    put_frame(fp, period);
+
+    // Lost TLAST on the last chirp, closed by the timeout
+    requests.push_back(req(1, 7, 1, 200));
+    fp = plain_plan(1, n);
+    fp.special_port = NUM_PORTS - 1;
+    fp.special_chirp = fp.chirps - 1;
+    fp.special.beats = n - 10;
+    fp.special.tlast = 1'b0;
+    put_frame(fp, period);
+
+    // Lost TLAST on the last chirp, closed by the next frame start
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.special_port = 0;
+    fp.special_chirp = fp.chirps - 1;
+    fp.special.beats = n - 10;
+    fp.special.tlast = 1'b0;
+    put_frame(fp, period);
+
+    // Long chirp, 7 extra beats before TLAST
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.special_port = 0;
+    fp.special_chirp = 3;
+    fp.special.beats = n + 7;
+    put_frame(fp, period);
+
+    // Timeout in mid-chirp, the rest of the chirp is dropped as long
+    requests.push_back(req(1, 7, 1, 100));
+    fp = plain_plan(1, n);
+    fp.special_port = NUM_PORTS - 1;
+    fp.special_chirp = 7;
+    fp.special.gap_at = 50;
+    fp.special.gap = 150;
+    put_frame(fp, period + 150);
+
+    // Transmit slot out of sequence on one port
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.special_port = NUM_PORTS - 1;
+    fp.special_chirp = 4;
+    fp.special.tx = 9;
+    put_frame(fp, period);
+
+    // Early frame start after 10 of 24 chirps, then a good frame
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.chirps = 10;
+    put_frame(fp, period);
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+
+    // Excess chirps after the last one, then a good frame
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.chirps = fp.chirps + 3;
+    put_frame(fp, period);
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+
+    // Reset in mid-frame while chirps are being read, then a frame start
+    // in the first cycle after reset
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.chirps = 8;
+    put_frame(fp, period);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      repeat (period - n - 20) void'(port_items[p].pop_back());
+    end
+    put_reset(4);
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+
+    // Refused frame, then a good one
+    requests.push_back(req(0, 7, 1));
+    put_frame(plain_plan(1, n), period);
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+
+    drive_all();
+  endtask
+
+  // Port skew against the chirp buffer limit 2T - A - F
+  task automatic run_skew();
+    frame_plan_t fp;
+    int n;
+    int limit;
+    n = n_default;
+    period = n * NUM_RX / 2 + 600;
+    limit = 2 * period - n - n * NUM_RX / 2;
+    ready_percent = 100;
+    $display("skew limit %0d cycles at period %0d", limit, period);
+
+    // Just inside: the last port trails by the limit less a margin
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.skew[NUM_PORTS-1] = limit - 16;
+    if (NUM_PORTS == 1) fp.skew[0] = 0;
+    put_frame(fp, period);
+    put_idle(0, 2 * period);
+    align_ports();
+
+    // Two frames back to back with the same skew, so the leading ports start
+    // the second frame while the last port still finishes the first
+    requests.push_back(req(1, 7, 1));
+    requests.push_back(req(1, 7, 1));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_idle(p, (p == NUM_PORTS - 1 && NUM_PORTS > 1) ? limit - 16 : 0);
+      for (int f = 0; f < 2; f++) begin
+        for (int c = 0; c < (NUM_TX << 1); c++) begin
+          put_chirp(p, data_frame + f, c, c == 0, normal_shape(n), period);
+        end
+      end
+    end
+    data_frame += 2;
+    align_ports();
+    put_gap(2 * period);
+
+    // Just outside: overflow aborts the frame
+    requests.push_back(req(1, 7, 1, 0, NUM_PORTS > 1));
+    fp = plain_plan(1, n);
+    fp.skew[NUM_PORTS-1] = limit + 16;
+    if (NUM_PORTS == 1) fp.skew[0] = 0;
+    put_frame(fp, period);
+    put_idle(0, 2 * period);
+    align_ports();
+
+    // And the next frame is good
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+    drive_all();
+  endtask
+
+  // MAIN
+  initial begin
+    string scenario;
+    tvalid = '0;
+    tdata  = '0;
+    tuser  = '0;
+    tlast  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mports[p].state  = 0;
+      mports[p].frame  = -1;
+      mports[p].open   = 0;
+      mports[p].behind = 0;
+      mports[p].excess = 0;
+      mports[p].idle   = 0;
+      mports[p].count  = 0;
+      mports[p].chirp  = 0;
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "framing";
+    verbose = $test$plusargs("verbose");
+    process::self().srandom(32'd1);
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    case (scenario)
+      "framing": run_framing();
+      "skew": run_skew();
+      default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
+    endcase
+
+    // Drain
+    repeat (6 * period) @(posedge clk);
+    check_frames();
+    $display(
+        "%0d chirps checked, %0d beats of aborted frames skipped, %0d frames ended, %0d aborted",
+        chirps_checked, beats_skipped, got_ends.size(), got_aborts.size());
+    if (busy) fail("busy after the last frame");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

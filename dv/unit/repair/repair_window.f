@@ -1,0 +1,2 @@
+--top-module tb_repair
+dv/unit/repair/tb_repair.sv
