@@ -234,10 +234,11 @@ AXI4 master
 The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs.
 
 - Every burst is INCR (``AxBURST = 1``), full width (``AxSIZE = 5``), 1 to 16 beats, with ``AxCACHE = 4'b0011`` and ``AxPROT = 0``, and no burst crosses a 4 KiB boundary. The memory port splits a longer or crossing request into several bursts.
-- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers. W data of a burst is never sent before its AW. Up to 16 write bursts are outstanding.
-- Reads use ARIDs 0 to 31 as tags. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
+- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers. The first W beat of a burst comes no earlier than the cycle after its ``AWVALID`` rises and never waits for ``AWREADY``, as AXI requires, so a slave that holds ``AWREADY`` until it sees W data does not deadlock. Up to 16 write bursts are outstanding, and at 16 the next AW is held.
+- Requests are 32-byte aligned. Each direction accepts at most one client request every two cycles.
+- Reads use ARIDs 0 to 31 as tags. A tag is taken per AXI burst when the request is granted and freed on the burst's last R beat. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
 - The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.
-- A SLVERR or DECERR response is counted in ``AXI_ERR_COUNT``, its client, direction and burst address are logged in ``AXI_ERR_INFO`` and ``AXI_ERR_ADDR``, and the frame is flagged ``axi_error``. The data of an erroring read are used as returned.
+- A SLVERR or DECERR response is counted in ``AXI_ERR_COUNT`` (once per erroring R beat or B response), its client, direction and burst address are logged in ``AXI_ERR_INFO`` and ``AXI_ERR_ADDR``, and the frame is flagged ``axi_error``. When a read and a write error arrive in the same cycle the read error is logged first and ``BREADY`` may drop for a cycle. ``RREADY`` never drops out of reset. The data of an erroring read are used as returned.
 - Ownership of DRAM changes hands only on B responses, never through AXI ordering. The Doppler engine reads a cube slot only after its last cube write's B response, the angle engine reads plane ``r`` only after the watermark count of its slot exceeds ``r`` (the watermark count is the number of leading planes, from plane 0, whose write-back and power row have all their B responses, and the frame is Doppler-complete when it reaches ``N``), and a slot is reused only after its last snapshot data has returned.
 
 .. list-table:: Traffic per client
@@ -251,7 +252,7 @@ The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs
      - 8 beats (256 bytes) per range bin and tile, at ``CUBE_BASE[s] + r * P + t * 256`` for tile ``t`` of ``64 / NUM_RX`` chirps
    * - Doppler write-back
      - write, ID 1
-     - 16-beat bursts over the contiguous plane; power rows of ``L * 4`` bytes
+     - 16-beat bursts at 512-byte steps over the contiguous plane; each power row as one burst of ``L / 8`` beats, or two 16-beat bursts for ``L = 256``; a waiting power row goes before a waiting write-back burst
    * - point-cloud writer
      - write, ID 2
      - records and headers, partial strobes
@@ -513,7 +514,7 @@ Registers are 32 bits at word-aligned byte addresses. An access to an unmapped a
      - ``MEM_BEATS[c]``, ``MEM_BURSTS[c]`` (+4), ``MEM_ACTIVE[c]`` (+8)
      - RO
      - 0
-     - memory port counters of client ``c``: 0 cube writer, 1 Doppler write, 2 point-cloud writer, 3 Doppler read, 4 angle read
+     - memory port counters of client ``c``: 0 cube writer, 1 Doppler write, 2 point-cloud writer, 3 Doppler read, 4 angle read. Beats are W transfers or R beats delivered, bursts are AW or AR transfers, and active cycles are cycles with a request waiting or accepted data not yet moved. The counters lag their events by two cycles.
    * - 0x300 + 4 * x
      - ``ADC_SAT[x]``
      - RO
@@ -522,7 +523,20 @@ Registers are 32 bits at word-aligned byte addresses. An access to an unmapped a
 
 ``ERR_STATUS`` and header error flags, bit by bit: 0 ``chirp_short``, 1 ``chirp_long``, 2 ``slot_error``, 3 ``range_overflow``, 4 ``doppler_overflow``, 5 ``angle_overflow``, 6 ``axi_error``, 7 ``ecc_double``, 8 ``excess_chirps``, 9 ``list_overflow``, 10 ``adc_saturation``.
 
-``IRQ_STATUS.ERROR`` is set whenever a bit of ``ERR_STATUS`` goes from 0 to 1.
+``IRQ_STATUS.ERROR`` is set whenever a bit of ``ERR_STATUS`` goes from 0 to 1. Any memory-port error response sets ``ERR_STATUS.axi_error``, and a received frame with a nonzero saturation total sets ``ERR_STATUS.adc_saturation``.
+
+Register details:
+
+- When several refusal reasons hold for one frame, each sets its ``ERR_STATUS`` bit and ``FRAMES_DROPPED`` counts the frame once.
+- A write-one-to-clear and a new event on the same bit in the same cycle leave the bit set.
+- ``FRAMES_DONE``, ``FRAMES_DROPPED``, ``FRAMES_ABORTED``, ``AXI_ERR_COUNT`` and the memory port counters are 32 bits and wrap.
+- ``STATUS.IDLE`` does not depend on ``ENABLE``.
+- ``pstrb_i`` is ignored on reads. ``RING_RD_PTR`` accepts any value at any time.
+- A region whose base plus size passes 2^40 is invalid.
+- A table access whose access cycle coincides with the grant that locks its bank is still performed. The lock is checked in the first access cycle.
+- A transfer whose setup cycle fell in reset completes after reset with one wait state.
+- The Doppler engine is offered the oldest frame not yet taken that has reached BACK. An older frame still in FRONT holds back a younger one, and aborted frames are skipped.
+- The rule ``cfar_td >= 1`` applies whether or not ``cfar_doppler_en`` is set.
 
 .. list-table:: Profile registers (staging offsets)
    :header-rows: 1

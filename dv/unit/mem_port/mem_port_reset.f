@@ -1,0 +1,4 @@
+--top-module tb_mem_port
+dv/common/sgr_axi_mem_model.sv
+dv/unit/mem_port/tb_mem_port.sv
+// plusargs: +mode=reset +seed=3
