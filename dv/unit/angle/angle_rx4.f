@@ -1,0 +1,5 @@
+// build: rx4
+// pre: python3 $ROOT/dv/unit/angle/gen_angle_vectors.py --out $BUILD --vch 48 --seed 23 --frames 4 --dets 10 --axi-error-frame 2
+// plusargs: +vectors=$BUILD +seed=23 +max_cycles=200000
+--top-module tb_angle
+dv/unit/angle/tb_angle.sv

@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Writes angle engine stimulus and expected records, expected values from sgr_model."""
+
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from sgr_model import stages  # noqa: E402
+from sgr_model.params import Profile  # noqa: E402
+
+BEAT_BYTES = 32
+CUBE_BASE = (0x01000000, 0x08000000)
+FLAG_ANGLE_OVERFLOW = 1 << stages.ERR_BITS["angle_overflow"]
+FLAG_AXI_ERROR = 1 << stages.ERR_BITS["axi_error"]
+
+
+def map_entry(row, column, valid=True):
+    return (0x8000 if valid else 0) | (row & 0xF) << 8 | (column & 0x3F)
+
+
+def channel_maps(rng, num_vch):
+    """Bank 0 packs channels on a filled rectangle with a few shared cells and holes.
+    Bank 1 is random, so many channels share cells."""
+    bank0 = []
+    for v in range(num_vch):
+        row, column = divmod(v, 16)
+        if v % 23 == 5:
+            row, column = divmod(v - 3, 16)  # shares a cell with an earlier channel
+        bank0.append(map_entry(row % 16, (column * 3) % 64, valid=(v % 31 != 7)))
+    bank1 = [map_entry(int(rng.integers(16)), int(rng.integers(64)), valid=bool(rng.random() < 0.85))
+             for _ in range(num_vch)]
+    return np.array([bank0, bank1], dtype=np.int64)
+
+
+def calibrations(rng, num_vch):
+    """Bank 0 is near unit gain with random phase, bank 1 has gains up to four, so it clips."""
+    phase = rng.uniform(0, 2 * math.pi, size=(2, num_vch))
+    gain = np.stack([rng.uniform(0.8, 1.0, num_vch), rng.uniform(0.5, 4.0, num_vch)])
+    re = np.clip(np.round(16384 * gain * np.cos(phase)), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(16384 * gain * np.sin(phase)), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def steer(field, cal):
+    """Channel samples that calibrate to the wanted grid values."""
+    samples = field * 16384 / np.where(cal == 0, 1, cal)
+    re = np.clip(np.round(samples.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(samples.imag), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def snapshot(rng, kind, chan_map, cal, amplitude):
+    """One snapshot (re, im) of num_vch channels."""
+    num_vch = len(chan_map)
+    if kind == "zero":
+        return np.zeros(num_vch, dtype=np.int64), np.zeros(num_vch, dtype=np.int64)
+    if kind == "constant":
+        return np.full(num_vch, 1000, dtype=np.int64), np.full(num_vch, -500, dtype=np.int64)
+    if kind == "noise":
+        re = rng.integers(-amplitude, amplitude + 1, num_vch)
+        im = rng.integers(-amplitude, amplitude + 1, num_vch)
+        return re.astype(np.int64), im.astype(np.int64)
+    if kind == "sparse":
+        # A few channels on one row give a periodic spectrum with equal
+        # maxima, so the scan-order tie rule picks both peaks.
+        re = np.zeros(num_vch, dtype=np.int64)
+        im = np.zeros(num_vch, dtype=np.int64)
+        for v in rng.choice(num_vch, size=int(rng.integers(1, 4)), replace=False):
+            re[v] = int(rng.integers(-4, 5)) * 1024
+            im[v] = int(rng.integers(-4, 5)) * 1024
+        return re, im
+    if kind == "corner":
+        # A tone at the last elevation bin and azimuth bin 0 puts the peak on
+        # the last cell the wrap-around search decides.
+        rows = (chan_map >> 8) & 0xF
+        return steer(amplitude * np.exp(2j * math.pi * (15 / 16) * rows), cal)
+    if kind == "full":
+        return (rng.choice([-32768, 32767], num_vch).astype(np.int64),
+                rng.choice([-32768, 32767], num_vch).astype(np.int64))
+    # targets: plane waves over the grid, undone by the calibration
+    rows = (chan_map >> 8) & 0xF
+    columns = chan_map & 0x3F
+    count = 1 if kind == "target" else 2
+    field = np.zeros(num_vch, dtype=np.complex128)
+    for k in range(count):
+        fa, fe = rng.uniform(-0.5, 0.5), rng.uniform(-0.5, 0.5)
+        gain = amplitude * (1.0 if k == 0 else rng.uniform(0.3, 0.9))
+        field += gain * np.exp(2j * math.pi * (fa * columns + fe * rows + rng.uniform()))
+    field += rng.normal(0, amplitude * 0.05, num_vch) + 1j * rng.normal(0, amplitude * 0.05, num_vch)
+    return steer(field, cal)
+
+
+def pack_beats(re, im):
+    """Snapshot to 256-bit beats as hex strings, channel 8k + j in bits [32j+31:32j]."""
+    words = [(int(i) & 0xFFFF) | (int(q) & 0xFFFF) << 16 for i, q in zip(re, im)]
+    beats = []
+    for b in range(0, len(words), 8):
+        value = 0
+        for j, word in enumerate(words[b:b + 8]):
+            value |= word << (32 * j)
+        beats.append(f"{value:064x}")
+    return beats
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--vch", type=int, default=192)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frames", type=int, default=4)
+    parser.add_argument("--dets", type=int, default=8, help="detections per frame")
+    parser.add_argument("--kinds", default="noise,target,pair,zero,constant,full,sparse,corner",
+                        help="snapshot kinds used in turn")
+    parser.add_argument("--amplitude", type=int, default=6000)
+    parser.add_argument("--wm-step", type=int, default=25, help="cycles per watermark plane, 0 for complete")
+    parser.add_argument("--scales", default="0x3f,0xf,0x2a,0x5",
+                        help="az_scale and el_scale of slot 0, then of slot 1")
+    parser.add_argument("--axi-error-frame", type=int, default=-1)
+    parser.add_argument("--empty-frame", type=int, default=-1)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    out = pathlib.Path(args.out)
+    num_vch = args.vch
+    kinds = args.kinds.split(",")
+
+    chan_map = channel_maps(rng, num_vch)
+    cal_re, cal_im = calibrations(rng, num_vch)
+    scales = [int(text, 0) for text in args.scales.split(",")]
+    profiles = [
+        Profile(n_log2=7, l_log2=5, az_scale=scales[0], el_scale=scales[1], peak_ratio_shift=2, cal_bank=0,
+                map_bank=0),
+        Profile(n_log2=8, l_log2=6, az_scale=scales[2], el_scale=scales[3], peak_ratio_shift=5, cal_bank=1,
+                map_bank=1),
+    ]
+
+    stim = []
+    expect = []
+    memory = {}
+    for slot, p in enumerate(profiles):
+        stim.append(f"ctx {slot} {CUBE_BASE[slot]:x} {p.n_log2} {p.l_log2} {p.az_scale} {p.el_scale} "
+                    f"{p.peak_ratio_shift} {p.cal_bank} {p.map_bank}")
+    for bank in range(2):
+        for v in range(num_vch):
+            word = (int(cal_re[bank][v]) & 0xFFFF) | (int(cal_im[bank][v]) & 0xFFFF) << 16
+            stim.append(f"cal {bank} {v} {word:08x}")
+            stim.append(f"map {bank} {v} {int(chan_map[bank][v]):04x}")
+
+    # Frames of one slot share its cube, so every cell is used once per slot
+    # to keep the snapshot image unambiguous.
+    used = [set(), set()]
+    turn = 0
+    for frame in range(args.frames):
+        slot = frame % 2
+        p = profiles[slot]
+        count = 0 if frame == args.empty_frame else args.dets
+        cells = set()
+        while len(cells) < count:
+            cell = (int(rng.integers(0, min(p.n, 64))), int(rng.integers(0, p.loops)))
+            if cell not in used[slot]:
+                cells.add(cell)
+                used[slot].add(cell)
+        cells = sorted(cells)
+
+        detections = []
+        snaps_re, snaps_im = [], []
+        for r, d in cells:
+            kind = kinds[turn % len(kinds)]
+            turn += 1
+            cal = cal_re[p.cal_bank] + 1j * cal_im[p.cal_bank]
+            re, im = snapshot(rng, kind, chan_map[p.map_bank], cal, args.amplitude)
+            snaps_re.append(re)
+            snaps_im.append(im)
+            power = int(rng.integers(1, 1 << 32))
+            noise = int(rng.integers(0, 1 << 32)) if rng.random() < 0.8 else 0
+            detections.append(stages.Detection(r, d, power, noise))
+            base = CUBE_BASE[slot] + ((r << p.l_log2) + d) * num_vch * 4
+            for k, beat in enumerate(pack_beats(re, im)):
+                memory[base // BEAT_BYTES + k] = beat
+
+        if detections:
+            angles = stages.angle(np.array(snaps_re), np.array(snaps_im), cal_re[p.cal_bank], cal_im[p.cal_bank],
+                                  chan_map[p.map_bank], p)
+        else:
+            angles = []
+        records = stages.records(detections, angles)
+        flags = FLAG_ANGLE_OVERFLOW if any(a.overflow for a in angles) else 0
+
+        error_beat = None
+        if frame == args.axi_error_frame and cells:
+            r, d = cells[len(cells) // 2]
+            error_beat = (CUBE_BASE[slot] + ((r << p.l_log2) + d) * num_vch * 4) // BEAT_BYTES + 1
+            flags |= FLAG_AXI_ERROR
+            stim.append(f"errbeat {error_beat:x}")
+
+        wm_start = 0 if args.wm_step else p.n
+        stim.append(f"start {frame} {slot} {wm_start} {args.wm_step}")
+        for det in detections:
+            stim.append(f"entry {det.range_bin} {det.doppler_bin} {det.power:08x} {det.noise:08x}")
+        stim.append("end 0")
+
+        expect.append(f"start {frame} {slot}")
+        for words in records:
+            expect.append("rec " + " ".join(f"{w & 0xFFFFFFFF:08x}" for w in words))
+        expect.append(f"end {frame} {slot} {len(detections)} 0 {flags:03x}")
+
+    for address in sorted(memory):
+        stim.append(f"mem {address:x} {memory[address]}")
+    stim.append("done")
+
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "angle_stim.txt").write_text("\n".join(stim) + "\n")
+    (out / "angle_expect.txt").write_text("\n".join(expect) + "\n")
+    total = sum(1 for line in expect if line.startswith("rec"))
+    print(f"{args.frames} frames, {total} records, {len(memory)} snapshot beats")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,268 @@
+// Snapshot gather of the angle engine: watermark wait, reads and a double-buffered snapshot RAM.
+`include "sgr_assert.svh"
+
+module sgr_angle_gather
+  import sgr_pkg::*;
+#(
+  localparam int unsigned SNAP_BEATS  = NUM_VCH * 4 / (AXI_DATA_W / 8),
+  localparam int unsigned SNAP_BEAT_W = $clog2(SNAP_BEATS),
+  localparam int unsigned SNAP_ADDR_W = SNAP_BEAT_W + 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input frame_ctx_t [1:0] ctx_i,
+  input logic [1:0][RANGE_W:0] wm_i,
+  // TOKENS IN LIST ORDER
+  input logic tok_valid_i,
+  output logic tok_ready_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input det_beat_t tok_i,  // power, noise and dropped are not needed here
+  /* verilator lint_on UNUSEDSIGNAL */
+  // READ CLIENT
+  output logic rd_req_valid_o,
+  input logic rd_req_ready_i,
+  output rd_req_t rd_req_o,
+  input logic rd_resp_valid_i,
+  input rd_resp_t rd_resp_i,
+  // SNAPSHOTS TO THE SCATTER
+  output logic [1:0] snap_full_o,
+  output logic [1:0] snap_slot_o,
+  input logic snap_release_i,
+  input logic snap_rd_en_i,
+  input logic [SNAP_ADDR_W-1:0] snap_rd_addr_i,
+  output beat_t snap_rd_data_o,
+  // FRAME EVENTS
+  output logic snap_done_o,
+  output logic snap_done_slot_o,
+  output logic axi_err_o,
+  output logic axi_err_slot_o
+);
+
+  localparam int unsigned SNAP_BYTES = NUM_VCH * 4;
+  localparam int unsigned BURST_BYTES = MAX_BURST * AXI_DATA_W / 8;
+  localparam int unsigned CELL_W = RANGE_W + LOOP_W;
+  localparam int unsigned COUNT_W = $clog2(
+      SNAP_BEATS + MAX_BURST
+  ) + 1;  // holds a beat count past the last request
+
+  typedef enum logic [2:0] {
+    GATHER_IDLE,
+    GATHER_SCALE,
+    GATHER_BASE,
+    GATHER_WAIT,
+    GATHER_ISSUE,
+    GATHER_DRAIN
+  } gather_state_e;
+
+  // TOKEN INTAKE
+  gather_state_e state_q;
+  logic slot_q;
+  logic [RANGE_W-1:0] range_q;
+  logic [CELL_W-1:0] cell_q;
+  addr_t offset_q;
+  addr_t addr_q;
+  logic [COUNT_W-1:0] beat_q;  // first beat of the next request
+  logic wm_ok_q;
+  logic fill_q;  // buffer the next snapshot goes to
+  logic release_idx_q;  // buffer the scatter releases next
+  logic accept;
+  logic req_fire;
+  logic last_req;
+  logic [COUNT_W-1:0] beats_left;
+  logic drained;
+
+  // PER-BUFFER STATE
+  logic [1:0] busy_q;
+  logic [1:0] full_q;
+  logic [1:0] buf_slot_q;
+  logic [1:0][COUNT_W-1:0] arrived_q;
+
+  assign tok_ready_o = (state_q == GATHER_IDLE);
+  assign accept = tok_valid_i && tok_ready_o;
+  assign req_fire = rd_req_valid_o && rd_req_ready_i;
+  assign beats_left = COUNT_W'(SNAP_BEATS) - beat_q;
+  assign last_req = beats_left <= COUNT_W'(MAX_BURST);
+  assign drained = &(~busy_q | full_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= GATHER_IDLE;
+      slot_q  <= 1'b0;
+      fill_q  <= 1'b0;
+      wm_ok_q <= 1'b0;
+      beat_q  <= '0;
+    end else begin
+      wm_ok_q <= wm_i[slot_q] > (RANGE_W + 1)'(range_q);
+      case (state_q)
+        GATHER_IDLE: begin
+          if (accept) begin
+            slot_q <= tok_i.slot;
+            if (tok_i.kind == TOKEN_ENTRY) begin
+              state_q <= GATHER_SCALE;
+            end else if (tok_i.kind == TOKEN_END) begin
+              state_q <= GATHER_DRAIN;
+            end
+          end
+        end
+        GATHER_SCALE: state_q <= GATHER_BASE;
+        GATHER_BASE: state_q <= GATHER_WAIT;
+        GATHER_WAIT: begin
+          if (wm_ok_q && !busy_q[fill_q]) begin
+            state_q <= GATHER_ISSUE;
+            beat_q  <= '0;
+          end
+        end
+        GATHER_ISSUE: begin
+          if (req_fire) begin
+            beat_q <= beat_q + COUNT_W'(MAX_BURST);
+            if (last_req) begin
+              state_q <= GATHER_IDLE;
+              fill_q  <= !fill_q;
+            end
+          end
+        end
+        GATHER_DRAIN: begin
+          if (drained) begin
+            state_q <= GATHER_IDLE;
+          end
+        end
+        default: state_q <= GATHER_IDLE;
+      endcase
+    end
+  end
+
+  // ADDRESS OF THE SNAPSHOT
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      range_q <= tok_i.det.range;
+      cell_q  <= (CELL_W'(tok_i.det.range) << ctx_i[tok_i.slot].prof.l_log2)
+          + CELL_W'(tok_i.det.doppler);
+    end
+    if (state_q == GATHER_SCALE) begin
+      offset_q <= AXI_ADDR_W'(cell_q) * AXI_ADDR_W'(SNAP_BYTES);
+    end
+    if (state_q == GATHER_BASE) begin
+      addr_q <= ctx_i[slot_q].cube_base + offset_q;
+    end else if (req_fire) begin
+      addr_q <= addr_q + AXI_ADDR_W'(BURST_BYTES);
+    end
+  end
+
+  // READ REQUESTS
+  assign rd_req_o.addr = addr_q;
+  assign rd_req_o.len = last_req ? BURST_LEN_W'(beats_left - COUNT_W'(1)) : BURST_LEN_W'(MAX_BURST - 1);
+  assign rd_req_o.dest = DEST_W'({fill_q, beat_q[SNAP_BEAT_W-1:0]});
+
+  assign rd_req_valid_o = (state_q == GATHER_ISSUE);
+
+  // RESPONSES
+  logic resp_valid_q;
+  logic resp_err_q;
+  logic [SNAP_ADDR_W-1:0] resp_addr_q;
+  beat_t resp_data_q;
+  logic resp_buf;
+
+  assign resp_buf = resp_addr_q[SNAP_ADDR_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+      resp_err_q   <= 1'b0;
+    end else begin
+      resp_valid_q <= rd_resp_valid_i;
+      resp_err_q   <= rd_resp_valid_i && rd_resp_i.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_resp_valid_i) begin
+      resp_addr_q <= rd_resp_i.dest[SNAP_ADDR_W-1:0];
+      resp_data_q <= rd_resp_i.data;
+    end
+  end
+
+  // BUFFER OWNERSHIP
+  logic start_fill;
+
+  assign start_fill = (state_q == GATHER_WAIT) && wm_ok_q && !busy_q[fill_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      full_q <= '0;
+      buf_slot_q <= '0;
+      arrived_q <= '0;
+      release_idx_q <= 1'b0;
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (start_fill && fill_q == 1'(b)) begin
+          busy_q[b] <= 1'b1;
+          buf_slot_q[b] <= slot_q;
+          arrived_q[b] <= '0;
+        end else if (resp_valid_q && resp_buf == 1'(b)) begin
+          arrived_q[b] <= arrived_q[b] + COUNT_W'(1);
+          if (arrived_q[b] == COUNT_W'(SNAP_BEATS - 1)) begin
+            full_q[b] <= 1'b1;
+          end
+        end
+        if (snap_release_i && release_idx_q == 1'(b)) begin
+          busy_q[b] <= 1'b0;
+          full_q[b] <= 1'b0;
+        end
+      end
+      if (snap_release_i) begin
+        release_idx_q <= !release_idx_q;
+      end
+    end
+  end
+
+  assign snap_full_o = full_q;
+  assign snap_slot_o = buf_slot_q;
+
+  sgr_ram_1r1w #(
+    .WIDTH(AXI_DATA_W),
+    .DEPTH(2 ** SNAP_ADDR_W)
+  ) u_snapshot (
+    .clk_i    (clk_i),
+    .rd_en_i  (snap_rd_en_i),
+    .rd_addr_i(snap_rd_addr_i),
+    .rd_data_o(snap_rd_data_o),
+    .wr_en_i  (resp_valid_q),
+    .wr_addr_i(resp_addr_q),
+    .wr_data_i(resp_data_q)
+  );
+
+  // FRAME EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_done_o <= 1'b0;
+      snap_done_slot_o <= 1'b0;
+      axi_err_o <= 1'b0;
+      axi_err_slot_o <= 1'b0;
+    end else begin
+      snap_done_o <= (state_q == GATHER_DRAIN) && drained;
+      snap_done_slot_o <= slot_q;
+      axi_err_o <= resp_err_q;
+      axi_err_slot_o <= buf_slot_q[resp_buf];
+    end
+  end
+
+  // CHECKS
+  logic resp_dest_buf;
+
+  assign resp_dest_buf = rd_resp_i.dest[SNAP_ADDR_W-1];
+
+  `SGR_ASSERT_INIT(snapshot_whole_beats, SNAP_BYTES % (AXI_DATA_W / 8) == 0)
+  `SGR_ASSERT_INIT(dest_fits, SNAP_ADDR_W <= DEST_W)
+  `SGR_ASSERT_KNOWN(req_valid_known, rd_req_valid_o)
+  `SGR_ASSERT_KNOWN(resp_valid_known, rd_resp_valid_i)
+  `SGR_ASSERT(req_held, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o))
+  `SGR_ASSERT(req_after_watermark, rd_req_valid_o |-> wm_i[slot_q] > (RANGE_W + 1)'(range_q))
+  `SGR_ASSERT(resp_into_filling,
+              rd_resp_valid_i |-> busy_q[resp_dest_buf] && !full_q[resp_dest_buf])
+  `SGR_ASSERT(resp_beat_legal,
+              rd_resp_valid_i |-> 32'(rd_resp_i.dest[SNAP_BEAT_W-1:0]) < SNAP_BEATS)
+  `SGR_ASSERT(release_of_full, snap_release_i |-> full_q[release_idx_q])
+  `SGR_ASSERT(read_of_full, snap_rd_en_i |-> full_q[snap_rd_addr_i[SNAP_ADDR_W-1]])
+
+endmodule
