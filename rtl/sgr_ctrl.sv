@@ -52,9 +52,9 @@ module sgr_ctrl
   input  logic                                           hdr_done_i,
   input  logic                                           hdr_done_slot_i,
   // FRAME ERRORS FROM CUBE WRITER, DOPPLER AND ANGLE
-  input  logic [2:0]                                     err_valid_i,
-  input  logic [2:0]                                     err_slot_i,
-  input  err_flags_t [2:0]                               err_flags_i,
+  input  logic [NUM_ERR_SOURCES-1:0]                                     err_valid_i,
+  input  logic [NUM_ERR_SOURCES-1:0]                                     err_slot_i,
+  input  err_flags_t [NUM_ERR_SOURCES-1:0]                               err_flags_i,
   // RING
   output addr_t                                          ring_base_o,
   output logic [31:0]                                    ring_size_o,
@@ -74,6 +74,8 @@ module sgr_ctrl
   // INGRESS STATUS
   input  logic [NUM_RX-1:0][15:0]                        sat_count_i,
   input  logic                                           ingress_busy_i,
+  input  logic [31:0]                                    dropped_beats_i,
+  input  logic [31:0]                                    excess_chirps_i,
   // TABLE READ PORTS
   input  logic                                           rwin_rd_en_i,
   input  logic                                           rwin_bank_i,
@@ -174,6 +176,8 @@ module sgr_ctrl
     .mem_err_client_i (mem_err_client_i),
     .mem_err_resp_i   (mem_err_resp_i),
     .mem_err_addr_i   (mem_err_addr_i),
+    .dropped_beats_i  (dropped_beats_i),
+    .excess_chirps_i  (excess_chirps_i),
     .mem_stat_beats_i (mem_stat_beats_i),
     .mem_stat_bursts_i(mem_stat_bursts_i),
     .mem_stat_active_i(mem_stat_active_i),

@@ -42,8 +42,8 @@ module sgr_ctrl_apb
   input  logic                       abort_i,
   input  logic                       done_i,
   input  logic [FRAME_W-1:0]         done_frame_i,
-  input  logic [2:0]                 err_valid_i,
-  input  err_flags_t [2:0]           err_flags_i,
+  input  logic [NUM_ERR_SOURCES-1:0]                 err_valid_i,
+  input  err_flags_t [NUM_ERR_SOURCES-1:0]           err_flags_i,
   input  logic                       frame_end_i,
   input  logic [31:0]                frame_end_sat_i,
   // UNIT STATUS
@@ -56,6 +56,8 @@ module sgr_ctrl_apb
   input  logic [1:0]                 mem_err_client_i,
   input  logic [1:0]                 mem_err_resp_i,
   input  addr_t                      mem_err_addr_i,
+  input  logic [31:0]                dropped_beats_i,
+  input  logic [31:0]                excess_chirps_i,
   input  logic [NUM_STATS-1:0][31:0] mem_stat_beats_i,
   input  logic [NUM_STATS-1:0][31:0] mem_stat_bursts_i,
   input  logic [NUM_STATS-1:0][31:0] mem_stat_active_i,
@@ -347,8 +349,8 @@ module sgr_ctrl_apb
         REG_AXI_ERR_INFO:    read_data = 32'(axi_err_info_q);
         REG_AXI_ERR_ADDR_LO: read_data = axi_err_addr_q[31:0];
         REG_AXI_ERR_ADDR_HI: read_data = 32'(axi_err_addr_q[AXI_ADDR_W-1:32]);
-        REG_DROPPED_BEATS:   read_data = '0;
-        REG_EXCESS_CHIRPS:   read_data = '0;
+        REG_DROPPED_BEATS:   read_data = dropped_beats_i;
+        REG_EXCESS_CHIRPS:   read_data = excess_chirps_i;
         REG_CUBE0_BASE_LO:   read_data = cube_base_q[0][31:0];
         REG_CUBE0_BASE_HI:   read_data = 32'(cube_base_q[0][AXI_ADDR_W-1:32]);
         REG_CUBE1_BASE_LO:   read_data = cube_base_q[1][31:0];
@@ -515,7 +517,7 @@ module sgr_ctrl_apb
 
   always_comb begin
     flags_set = '0;
-    for (int u = 0; u < 3; u++) begin
+    for (int u = 0; u < NUM_ERR_SOURCES; u++) begin
       if (err_valid_i[u]) begin
         flags_set = flags_set | err_flags_i[u];
       end

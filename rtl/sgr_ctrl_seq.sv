@@ -41,9 +41,9 @@ module sgr_ctrl_seq
   input  logic                  hdr_done_slot_i,
   output logic [FRAME_W-1:0]    done_frame_o,
   // FRAME ERRORS
-  input  logic [2:0]            err_valid_i,
-  input  logic [2:0]            err_slot_i,
-  input  err_flags_t [2:0]      err_flags_i,
+  input  logic [NUM_ERR_SOURCES-1:0]            err_valid_i,
+  input  logic [NUM_ERR_SOURCES-1:0]            err_slot_i,
+  input  err_flags_t [NUM_ERR_SOURCES-1:0]      err_flags_i,
   // SLOTS
   output slot_state_e [1:0]     slot_state_o,
   output frame_ctx_t [1:0]      ctx_o,
@@ -55,7 +55,7 @@ module sgr_ctrl_seq
 
   `include "sgr_assert.svh"
 
-  localparam int unsigned NUM_UNITS = 3;
+  localparam int unsigned NUM_UNITS = NUM_ERR_SOURCES;
 
   slot_state_e [1:0]     state_q;
   slot_state_e [1:0]     state_d;

@@ -35,6 +35,12 @@ module sgr_ingress
   output pair_beat_t                                  beat_o,
   // STATUS
   output logic       [   NUM_RX-1:0][           15:0] sat_count_o,
+  output logic       [         31:0]                  dropped_beats_o,
+  output logic       [         31:0]                  excess_chirps_o,
+  // FRAME ERRORS AFTER A PORT'S LAST CHIRP
+  output logic                                        err_valid_o,
+  output logic                                        err_slot_o,
+  output err_flags_t                                  err_flags_o,
   output logic                                        busy_o
 );
 
@@ -185,6 +191,9 @@ module sgr_ingress
   logic        [NUM_PORTS-1:0]              port_overflow;
   logic        [NUM_PORTS-1:0]              port_overflow_slot;
   logic        [NUM_PORTS-1:0]              port_slot;
+  logic        [NUM_PORTS-1:0]              port_stray;
+  logic        [NUM_PORTS-1:0]              port_stray_done;
+  logic        [NUM_PORTS-1:0]              port_excess;
   logic        [NUM_PORTS-1:0][        1:0] bank_free;
   logic        [NUM_PORTS-1:0][        1:0] bank_busy_q;
   logic        [          1:0]              abort_now;
@@ -227,6 +236,9 @@ module sgr_ingress
       .start_abort_o   (port_start_abort[p]),
       .overflow_o      (port_overflow[p]),
       .overflow_slot_o (port_overflow_slot[p]),
+      .stray_o         (port_stray[p]),
+      .stray_done_o    (port_stray_done[p]),
+      .excess_o        (port_excess[p]),
       .slot_o          (port_slot[p]),
       .half_o          (port_half[p])
     );
@@ -386,7 +398,7 @@ module sgr_ingress
   logic open_h;
 
   // SATURATION DETECT
-  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][1:0] sat_inc;  // 0 to 2 per sample
+  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][1:0] sat_inc;  // one per saturated sample
   logic [NUM_PORTS-1:0] sat_any;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sat
@@ -397,7 +409,7 @@ module sgr_ingress
       assign sample = b_data_q[p][32*c+:32];
       assign sat_i = sample.i == 16'sh8000 || sample.i == 16'sh7fff;
       assign sat_q = sample.q == 16'sh8000 || sample.q == 16'sh7fff;
-      assign sat_inc[p][c] = 2'(sat_i) + 2'(sat_q);
+      assign sat_inc[p][c] = 2'(sat_i || sat_q);
     end
     assign sat_any[p] = port_write[p] && sat_inc[p] != '0;
   end
@@ -800,5 +812,56 @@ module sgr_ingress
   `SGR_ASSERT(abort_not_reading, (abort_release & reading_q) == '0)
   `SGR_COVER(overflow_seen, port_overflow != '0)
   `SGR_COVER(start_abort_seen, start_abort_now != '0)
+
+  // DROPPED BEATS, EXCESS CHIRPS AND THEIR FRAME FLAGS
+  // Flags after a port's last chirp go to the frame through control, one slot per cycle.
+  logic [31:0] dropped_beats_q;
+  logic [31:0] excess_chirps_q;
+  logic [1:0]  late_long_d, late_long_q;
+  logic [1:0]  late_excess_d, late_excess_q;
+  logic        err_pick;
+
+  always_comb begin
+    late_long_d   = late_long_q;
+    late_excess_d = late_excess_q;
+    err_pick      = late_long_q[0] || late_excess_q[0] ? 1'b0 : 1'b1;
+    if (late_long_q[err_pick] || late_excess_q[err_pick]) begin
+      late_long_d[err_pick]   = 1'b0;
+      late_excess_d[err_pick] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_stray_done[p]) begin
+        late_long_d[port_slot[p]] = 1'b1;
+      end
+      if (port_excess[p]) begin
+        late_excess_d[port_slot[p]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_beats_q <= '0;
+      excess_chirps_q <= '0;
+      late_long_q     <= '0;
+      late_excess_q   <= '0;
+    end else begin
+      dropped_beats_q <= dropped_beats_q + 32'($countones(port_stray));
+      excess_chirps_q <= excess_chirps_q + 32'($countones(port_excess));
+      late_long_q     <= late_long_d;
+      late_excess_q   <= late_excess_d;
+    end
+  end
+
+  always_comb begin
+    err_flags_o               = '0;
+    err_flags_o.chirp_long    = late_long_q[err_pick];
+    err_flags_o.excess_chirps = late_excess_q[err_pick];
+  end
+
+  assign err_valid_o     = late_long_q[err_pick] || late_excess_q[err_pick];
+  assign err_slot_o      = err_pick;
+  assign dropped_beats_o = dropped_beats_q;
+  assign excess_chirps_o = excess_chirps_q;
 
 endmodule

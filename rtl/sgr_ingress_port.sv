@@ -48,6 +48,10 @@ module sgr_ingress_port
   output logic start_abort_o,  // frame start inside an open frame
   output logic overflow_o,  // chirp start into an unreleased bank
   output logic overflow_slot_o,
+  // DROPPED BEATS AND EXCESS CHIRPS
+  output logic stray_o,  // data beat outside a chirp, dropped
+  output logic stray_done_o,  // the same after the port's last chirp
+  output logic excess_o,  // chirp start after the port's last chirp
   // STATE
   output logic slot_o,
   output logic half_o
@@ -90,7 +94,7 @@ module sgr_ingress_port
   assign n_beats = (RANGE_W + 1)'(1) << n_log2;
   assign last_chirp = rec_last_chirp_i[slot_q];
   assign timeout = rec_timeout_i[slot_q];
-  assign timed_out = !beat_valid_i && timeout != '0 && idle_q == timeout - 16'd1;
+  assign timed_out = !beat_valid_i && timeout != '0 && idle_q == timeout;
 
   // ABORT
   // A frame start aborts the frame unless it closes the last chirp of it.
@@ -298,6 +302,10 @@ module sgr_ingress_port
     end
   end
 
+  assign stray_o = data_beat && !killed && !(state_q == PortActive && open_q) &&
+      (state_q == PortActive || (state_q == PortDone && !excess_q));
+  assign stray_done_o = stray_o && state_q == PortDone;
+  assign excess_o = start_beat && !beat_frame_i && state_d == PortDone;
   assign slot_o = slot_q;
   assign half_o = half_q;
 

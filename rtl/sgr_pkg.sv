@@ -51,6 +51,7 @@ package sgr_pkg;
   // MEMORY PORT
   localparam int unsigned NUM_WR_CLIENTS = 3;
   localparam int unsigned NUM_RD_CLIENTS = 2;
+  localparam int unsigned NUM_ERR_SOURCES = 4;  // ingress, cube writer, Doppler, angle
   localparam int unsigned WR_CUBE = 0;  // write client index and AWID
   localparam int unsigned WR_DOPPLER = 1;
   localparam int unsigned WR_PCLOUD = 2;

@@ -75,6 +75,8 @@ module sgr_top
   logic [31:0]      frame_end_sat;
   logic [NUM_RX-1:0][15:0] sat_count;
   logic             ingress_busy;
+  logic [31:0]      dropped_beats;
+  logic [31:0]      excess_chirps;
 
   frame_ctx_t [1:0] ctx;
   err_flags_t [1:0] slot_err;
@@ -123,10 +125,10 @@ module sgr_top
   logic             hdr_done;
   logic             hdr_done_slot;
 
-  // FRAME ERROR EVENTS: CUBE WRITER, DOPPLER, ANGLE
-  logic [2:0]       err_valid;
-  logic [2:0]       err_slot;
-  err_flags_t [2:0] err_flags;
+  // FRAME ERROR EVENTS: CUBE WRITER, DOPPLER, ANGLE, INGRESS
+  logic [NUM_ERR_SOURCES-1:0]       err_valid;
+  logic [NUM_ERR_SOURCES-1:0]       err_slot;
+  err_flags_t [NUM_ERR_SOURCES-1:0] err_flags;
 
   // RING
   addr_t       ring_base;
@@ -208,6 +210,11 @@ module sgr_top
     .beat_ready_i      (pair_ready),
     .beat_o            (pair_beat),
     .sat_count_o       (sat_count),
+    .dropped_beats_o   (dropped_beats),
+    .excess_chirps_o   (excess_chirps),
+    .err_valid_o       (err_valid[3]),
+    .err_slot_o        (err_slot[3]),
+    .err_flags_o       (err_flags[3]),
     .busy_o            (ingress_busy)
   );
 
@@ -507,6 +514,8 @@ module sgr_top
     .mem_idle_i        (mem_idle),
     .sat_count_i       (sat_count),
     .ingress_busy_i    (ingress_busy),
+    .dropped_beats_i   (dropped_beats),
+    .excess_chirps_i   (excess_chirps),
     .rwin_rd_en_i      (rwin_rd_en),
     .rwin_bank_i       (rwin_bank),
     .rwin_addr_i       (rwin_addr),

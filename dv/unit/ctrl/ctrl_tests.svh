@@ -97,6 +97,12 @@ task automatic test_regs();
   for (logic [15:0] addr = IRQ_STATUS; addr <= EXCESS_CHIRPS; addr += 4) begin
     read_expect(addr, '0);
   end
+  dropped_beats = 32'h1234_5678;
+  excess_chirps = 32'h9abc_def0;
+  read_expect(DROPPED_BEATS, 32'h1234_5678);
+  read_expect(EXCESS_CHIRPS, 32'h9abc_def0);
+  dropped_beats = '0;
+  excess_chirps = '0;
   for (logic [15:0] addr = CUBE0_BASE_LO; addr <= RING_SIZE; addr += 4) begin
     read_expect(addr, '0);
   end

@@ -140,9 +140,9 @@ module tb_ctrl;
   logic                                snap_done_slot = 1'b0;
   logic                                hdr_done = 1'b0;
   logic                                hdr_done_slot = 1'b0;
-  logic [2:0]                          err_valid = '0;
-  logic [2:0]                          err_slot = '0;
-  err_flags_t [2:0]                    err_flags = '0;
+  logic [NUM_ERR_SOURCES-1:0]          err_valid = '0;
+  logic [NUM_ERR_SOURCES-1:0]          err_slot = '0;
+  err_flags_t [NUM_ERR_SOURCES-1:0]    err_flags = '0;
   addr_t                               ring_base;
   logic [31:0]                         ring_size;
   logic [31:0]                         ring_rd_ptr;
@@ -159,6 +159,8 @@ module tb_ctrl;
   logic                                mem_idle = 1'b1;
   logic [NUM_RX-1:0][15:0]             sat_count = '0;
   logic                                ingress_busy = 1'b0;
+  logic [31:0]                         dropped_beats = '0;
+  logic [31:0]                         excess_chirps = '0;
   logic                                rwin_rd_en = 1'b0;
   logic                                rwin_bank = 1'b0;
   logic [RANGE_W-1:0]                  rwin_addr = '0;
@@ -238,6 +240,8 @@ module tb_ctrl;
     .mem_idle_i        (mem_idle),
     .sat_count_i       (sat_count),
     .ingress_busy_i    (ingress_busy),
+    .dropped_beats_i   (dropped_beats),
+    .excess_chirps_i   (excess_chirps),
     .rwin_rd_en_i      (rwin_rd_en),
     .rwin_bank_i       (rwin_bank),
     .rwin_addr_i       (rwin_addr),

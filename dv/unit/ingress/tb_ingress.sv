@@ -346,7 +346,7 @@ module tb_ingress;
       int n;
       i = it.data[32*c+:16];
       q = it.data[32*c+16+:16];
-      n = int'(i == 16'sh7fff || i == 16'sh8000) + int'(q == 16'sh7fff || q == 16'sh8000);
+      n = int'(i == 16'sh7fff || i == 16'sh8000 || q == 16'sh7fff || q == 16'sh8000);
       if (n != 0) mchirps[key].sat = 1'b1;
       mframes[mports[p].frame].sat_ch[4*p+c] += n;
     end
@@ -398,7 +398,7 @@ module tb_ingress;
       if (!it.valid && mports[p].state == 1 && mports[p].open) begin
         mports[p].idle++;
         if (mframes[mports[p].frame].timeout != 0 &&
-            mports[p].idle == mframes[mports[p].frame].timeout) begin
+            mports[p].idle == mframes[mports[p].frame].timeout + 1) begin
           model_close(p, 1'b1);
         end
       end
