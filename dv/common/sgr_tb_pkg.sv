@@ -1,0 +1,180 @@
+package sgr_tb_pkg;
+  import sgr_pkg::*;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int unsigned GRID_COLUMNS = 64;
+
+  // VIRTUAL ARRAY
+  // Transmitters sit side by side in azimuth, 64 / NUM_RX to a row, and further transmitters open
+  // a new elevation row. The channel map written by the tests uses the same positions.
+  function automatic int unsigned array_column(int unsigned v);
+    int unsigned per_row = GRID_COLUMNS / NUM_RX;
+    return ((v / NUM_RX) % per_row) * NUM_RX + v % NUM_RX;
+  endfunction
+
+  function automatic int unsigned array_row(int unsigned v);
+    return (v / NUM_RX) / (GRID_COLUMNS / NUM_RX);
+  endfunction
+
+  // RANDOM SOURCE
+  class sgr_random;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = 64'h9e37_79b9_7f4a_7c15 ^ (seed * 64'hbf58_476d_1ce4_e5b9);
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return 32'((state * 64'h2545_f491_4f6c_dd1d) >> 32);
+    endfunction
+
+    function int unsigned below(int unsigned bound);
+      return (bound == 0) ? 0 : next() % bound;
+    endfunction
+
+    function real uniform();
+      return (real'(next()) + 0.5) / 4294967296.0;
+    endfunction
+
+    function real gauss();
+      return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+    endfunction
+  endclass
+
+  // SCENE
+  typedef struct {
+    real range_bin;
+    real doppler_bin;
+    real azimuth;      // degrees
+    real elevation;    // degrees
+    real amplitude;    // dB full scale
+    real phase;        // radians
+  } target_t;
+
+  typedef struct {
+    int  frame;      // -1 for every frame
+    int  chirp;
+    int  start;      // first sample
+    int  length;
+    real amplitude;  // dB full scale
+    int  ports;      // bit mask
+  } interferer_t;
+
+  class sgr_scene;
+    target_t     targets    [$];
+    interferer_t interferers[$];
+    real         noise           = 1.0;  // rms per component in LSB
+    real         dc_i            = 0.0;
+    real         dc_q            = 0.0;
+    int unsigned seed            = 1;
+
+    // One item a line: "target range doppler azimuth elevation amplitude [phase]",
+    // "interferer frame chirp start length amplitude ports", "noise rms", "dc i q", "seed n".
+    function void load(string path);
+      int fd = $fopen(path, "r");
+      string line;
+      if (fd == 0) $fatal(1, "TEST FAILED cannot open scene %s", path);
+      while (!$feof(
+          fd
+      )) begin
+        string keyword;
+        if ($fgets(line, fd) == 0) break;
+        if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+        if ($sscanf(line, "%s", keyword) != 1) continue;
+        if (keyword == "target") begin
+          target_t target;
+          int count;
+          target.phase = 0.0;
+          count = $sscanf(
+              line,
+              "target %f %f %f %f %f %f",
+              target.range_bin,
+              target.doppler_bin,
+              target.azimuth,
+              target.elevation,
+              target.amplitude,
+              target.phase
+          );
+          if (count < 5) $fatal(1, "TEST FAILED bad scene line: %s", line);
+          targets.push_back(target);
+        end else if (keyword == "interferer") begin
+          interferer_t burst;
+          if ($sscanf(
+                  line,
+                  "interferer %d %d %d %d %f %h",
+                  burst.frame,
+                  burst.chirp,
+                  burst.start,
+                  burst.length,
+                  burst.amplitude,
+                  burst.ports
+              ) != 6) begin
+            $fatal(1, "TEST FAILED bad scene line: %s", line);
+          end
+          interferers.push_back(burst);
+        end else if (keyword == "noise") begin
+          void'($sscanf(line, "noise %f", noise));
+        end else if (keyword == "dc") begin
+          void'($sscanf(line, "dc %f %f", dc_i, dc_q));
+        end else if (keyword == "seed") begin
+          void'($sscanf(line, "seed %d", seed));
+        end else begin
+          $fatal(1, "TEST FAILED unknown scene item: %s", line);
+        end
+      end
+      $fclose(fd);
+    endfunction
+
+    // Noise-free value of receive channel rx, chirp c, sample k, as (I, Q) in LSB.
+    function void signal(int frame, int port, int unsigned rx, int unsigned c, int unsigned k,
+                         int unsigned n_log2, int unsigned l_log2, output real re, output real im);
+      int unsigned v = (c % NUM_TX) * NUM_RX + rx;
+      real column = real'(array_column(v));
+      real row = real'(array_row(v));
+      real n = real'(1 << n_log2);
+      real loops = real'(1 << l_log2);
+      real slow_time = real'(c) / real'(NUM_TX);  // loops, transmit slots included
+      re = dc_i;
+      im = dc_q;
+      foreach (targets[t]) begin
+        real az = targets[t].azimuth * PI / 180.0;
+        real el = targets[t].elevation * PI / 180.0;
+        real amplitude = 32768.0 * (10.0 ** (targets[t].amplitude / 20.0));
+        real phase = 2.0 * PI * (targets[t].range_bin * real'(k) / n +
+                                 targets[t].doppler_bin * slow_time / loops)
+                     + PI * (column * $sin(
+            az
+        ) * $cos(
+            el
+        ) + row * $sin(
+            el
+        )) + targets[t].phase;
+        re += amplitude * $cos(phase);
+        im += amplitude * $sin(phase);
+      end
+      foreach (interferers[b]) begin
+        if ((interferers[b].frame < 0 || interferers[b].frame == frame) &&
+            interferers[b].chirp == int'(c) && interferers[b].ports[port] &&
+            int'(k) >= interferers[b].start && int'(k) < interferers[b].start + interferers[b].length) begin
+          real t = real'(int'(k) - interferers[b].start);
+          real amplitude = 32768.0 * (10.0 ** (interferers[b].amplitude / 20.0));
+          real phase = PI * t * t / real'(interferers[b].length) + 0.3 * real'(rx);
+          re += amplitude * $cos(phase);
+          im += amplitude * $sin(phase);
+        end
+      end
+    endfunction
+  endclass
+
+  function automatic logic [15:0] quantize(real value);
+    real rounded = $floor(value + 0.5);
+    if (rounded > 32767.0) return 16'sd32767;
+    if (rounded < -32768.0) return -16'sd32768;
+    return 16'(int'(rounded));
+  endfunction
+
+endpackage

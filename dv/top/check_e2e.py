@@ -1,0 +1,340 @@
+#!/usr/bin/env python3
+"""Compare a tb_top run with the reference model, stage by stage.
+
+Usage: check_e2e.py <build folder of the run>
+"""
+
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from sgr_model import compare, stages  # noqa: E402
+from sgr_model.chain import run_frame  # noqa: E402
+from sgr_model.ingress import Beat, frame_ingress  # noqa: E402
+from sgr_model.params import Build, Profile, Tables  # noqa: E402
+
+HEADER_BYTES = 32
+RECORD_BYTES = 16
+LIMIT = 8
+
+
+class Lines(list):
+    """Collects the mismatch lines that the model's compare functions print."""
+
+    def write(self, text):
+        self.extend(line for line in text.splitlines() if line)
+
+    def __bool__(self):
+        return True
+
+
+class Run:
+    """Everything the testbench wrote, split at resets of the block."""
+
+    def __init__(self, folder):
+        self.folder = Path(folder)
+        self.build = Build()
+        self.refused = defaultdict(set)
+        self.done = defaultdict(dict)  # segment: {frame number: slot}
+        self.chunks = defaultdict(list)  # segment: [(chunk, length, read, write)]
+        self.dropped_events = defaultdict(list)
+        self.profiles = defaultdict(dict)  # segment: {request: Profile}
+        self.aborted = defaultdict(set)
+        self.adc_sat = defaultdict(dict)  # segment: {channel: ADC_SAT}
+        self.counters = {}  # segment: (DROPPED_BEATS, EXCESS_CHIRPS)
+        self.scenario = None
+        self.segments = 1
+        for line in (self.folder / "events.txt").read_text().splitlines():
+            parts = line.split()
+            if not parts:
+                continue
+            kind, values = parts[0], parts[1:]
+            if kind == "scenario":
+                self.scenario = values[0]
+            elif kind == "build":
+                self.build = Build(num_rx=int(values[0]), range_max=int(values[1]), list_depth=int(values[2]))
+            elif kind == "refuse":
+                self.refused[int(values[0])].add(int(values[1]))
+            elif kind == "reset":
+                self.segments = int(values[0]) + 1
+            elif kind == "done":
+                self.done[int(values[0])][int(values[1])] = int(values[2])
+            elif kind == "ring":
+                self.chunks[int(values[0])].append((int(values[1]), int(values[2]), int(values[3], 16),
+                                                    int(values[4], 16)))
+            elif kind == "profile":
+                words = {0x100 + 4 * k: int(v, 16) for k, v in enumerate(values[2:])}
+                self.profiles[int(values[0])][int(values[1])] = Profile.from_registers(words)
+            elif kind == "counters":
+                self.counters[int(values[0])] = (int(values[1]), int(values[2]))
+            elif kind == "adc_sat":
+                self.adc_sat[int(values[0])][int(values[1])] = int(values[2])
+            elif kind == "abort":
+                self.aborted[int(values[0])].add(int(values[1]))
+            elif kind == "dropped":
+                self.dropped_events[int(values[0])].append(int(values[2], 16))
+        self.beats = self._split_beats()
+        self.registers = self._split_registers()
+        self.cube_writes = self._split_writes()
+
+    def _split_beats(self):
+        segments = [[] for _ in range(self.segments)]
+        segment = 0
+        with open(self.folder / "adc_beats.txt") as handle:
+            for line in handle:
+                if line.startswith("# reset"):
+                    segment = int(line.split()[2])
+                    continue
+                c, p, user, last, data = line.split()
+                segments[segment].append(Beat(int(c), int(p), int(user, 16), int(last), int(data, 16)))
+        return segments
+
+    def _split_registers(self):
+        # Tables survive a reset and registers do not, so each segment starts from the tables alone.
+        segments = []
+        words = {}
+        for line in (self.folder / "registers.txt").read_text().splitlines():
+            if line.startswith("# reset"):
+                segments.append(dict(words))
+                words = {k: v for k, v in words.items() if k >= 0x4000}
+                continue
+            offset, value = line.split()
+            words[int(offset, 16)] = int(value, 16)
+        segments.append(words)
+        return segments
+
+    def _split_writes(self):
+        """Cube writer bursts per segment as (address, data bytes, strobe) in write order."""
+        segments = [[] for _ in range(self.segments)]
+        segment = 0
+        with open(self.folder / "axi_writes.txt") as handle:
+            for line in handle:
+                if line.startswith("# reset"):
+                    segment = int(line.split()[2])
+                    continue
+                ident, addr, strobe, data = line.split()
+                if int(ident) == 0:
+                    segments[segment].append((int(addr, 16), bytes.fromhex(data), int(strobe, 16)))
+        return segments
+
+
+def sequencer_for(profile, refused, profiles):
+    """Grants every request the testbench did not mark as refused, with its committed profile."""
+    state = {"number": 0}
+
+    def sequencer(request):
+        chosen = profiles.get(request, profile)
+        if request in refused:
+            return False, None, chosen
+        number = state["number"]
+        state["number"] = (number + 1) & 0xFFFF
+        return True, number, chosen
+
+    return sequencer
+
+
+def cube_runs(writes, cube_bases, region):
+    """Split cube-writer beats into one run per frame, in frame order.
+
+    A frame writes every beat of its cube exactly once, so a change of slot or a beat written a
+    second time starts the next frame. Returns a list of (slot, {offset: data}, partial strobes).
+    """
+    runs = []
+    current = None
+    for addr, data, strobe in writes:
+        slot = None
+        for s, base in enumerate(cube_bases):
+            if base <= addr < base + region:
+                slot = s
+        if slot is None:
+            continue
+        offset = addr - cube_bases[slot]
+        if current is None or current[0] != slot or offset in current[1]:
+            current = (slot, {}, [0])
+            runs.append(current)
+        if strobe != 0xFFFFFFFF:
+            current[2][0] += 1
+        current[1][offset] = data
+    return [(slot, beats, partial[0]) for slot, beats, partial in runs]
+
+
+def cube_image(beats, size):
+    """Bytes of one cube from its written beats, and the number of bytes written inside it."""
+    image = bytearray(size)
+    written = 0
+    for offset, data in beats.items():
+        if offset < size:
+            image[offset:offset + len(data)] = data
+            written += len(data)
+    return bytes(image), written, len(beats) * 32 - written
+
+
+def ring_frames(run, segment):
+    """Frames read out of the ring by the testbench, in ring order: [(header words, records)]."""
+    data = b""
+    for chunk, length, _, _ in run.chunks[segment]:
+        if length:
+            data += bytes(compare.read_dump(run.folder / f"ring_{chunk}.hex"))[:length]
+    frames = []
+    position = 0
+    while position + HEADER_BYTES <= len(data):
+        header = list(np.frombuffer(data[position:position + HEADER_BYTES], dtype="<u4").astype(np.int64))
+        count = int(header[1])
+        position += HEADER_BYTES
+        body = data[position:position + count * RECORD_BYTES]
+        records = [list(np.frombuffer(body[i:i + RECORD_BYTES], dtype="<u4").astype(np.int64))
+                   for i in range(0, len(body), RECORD_BYTES)]
+        position += count * RECORD_BYTES
+        frames.append((header, records))
+    return frames
+
+
+def check_segment(run, segment, report):
+    words = run.registers[segment]
+    build = run.build
+    profile = Profile.from_registers(words)
+    tables = Tables.from_registers(words, build)
+    cube_bases = [words.get(0x050, 0) | words.get(0x054, 0) << 32, words.get(0x058, 0) | words.get(0x05C, 0) << 32]
+    region = words.get(0x060, 0)
+
+    sequencer = sequencer_for(profile, run.refused[segment], run.profiles[segment])
+    framed = frame_ingress(run.beats[segment], build, sequencer)
+    granted = [f for f in framed.frames if f.granted]
+    complete = framed.complete()
+    report(f"segment {segment}: {len(framed.frames)} frame requests, {len(granted)} granted, "
+           f"{len(complete)} complete, {len(run.done[segment])} done in the block")
+
+    failures = 0
+    runs = cube_runs(run.cube_writes[segment], cube_bases, region)
+    ring = {int(header[0]): (header, records) for header, records in ring_frames(run, segment)}
+
+    # Each granted frame owns the next run, except an aborted frame, which owns a short run or none.
+    run_of = {}
+    position = 0
+    for frame in granted:
+        size = frame.profile.n * frame.profile.loops * build.num_vch * 4
+        if frame.status == "aborted" or frame.number in run.aborted[segment]:
+            if position < len(runs) and len(runs[position][1]) * 32 < size:
+                position += 1
+            continue
+        run_of[frame.number] = position if position < len(runs) else None
+        position += 1
+
+    for frame in complete:
+        number = frame.number
+        if number in run.aborted[segment]:
+            report(f"segment {segment} frame {number}: aborted by the test, "
+                   f"{'reported done' if number in run.done[segment] else 'not reported done'}")
+            failures += number in run.done[segment]
+            continue
+        if segment < run.segments - 1 and all(k < number for k in run.done[segment]):
+            report(f"segment {segment} frame {number}: cut short by the reset that ends the segment")
+            continue
+        cube_bytes = frame.profile.n * frame.profile.loops * build.num_vch * 4
+        result = run_frame(frame.re, frame.im, frame.profile, tables, build, number, frame.errors, 0, frame.adc_sat)
+        lines = Lines()
+        out = lines.append
+        count = 0
+
+        # range cube as written
+        index = run_of[number]
+        if index is not None:
+            slot, beats, bad_strobes = runs[index]
+            image, written, outside = cube_image(beats, cube_bytes)
+            if written != cube_bytes or outside:
+                out(f"range_cube {written} bytes written, expected {cube_bytes}, {outside} bytes past the cube")
+                count += 1
+            if bad_strobes:
+                out(f"range_cube {bad_strobes} beats with partial strobes")
+                count += 1
+            count += compare.compare_frame(result, {"range_cube_bytes": image}, LIMIT, lines)
+        else:
+            out("range_cube no cube writes seen")
+            count += 1
+
+        # Doppler cube and power map
+        if number in run.done[segment]:
+            doppler = run.folder / f"doppler_{segment}_{number}.hex"
+            power = run.folder / f"power_{segment}_{number}.hex"
+            observed = {"doppler_cube_bytes": bytes(compare.read_dump(doppler)),
+                        "power_bytes": bytes(compare.read_dump(power))}
+            count += compare.compare_frame(result, observed, LIMIT, lines)
+        else:
+            out("frame never reported done")
+            count += 1
+
+        # detections, records and header from the ring
+        if number in ring:
+            header, records = ring[number]
+            seen = [(int(r[0]) & 0x3FF, (int(r[0]) >> 16) & 0xFF, int(r[3])) for r in records
+                    if not (int(r[0]) >> 24) & 1]
+            expected = [(d.range_bin, d.doppler_bin, d.power) for d in result.detections]
+            count += compare.compare_words_generic("detection", expected, seen, LIMIT, lines)
+            count += compare.compare_frame(result, {"records": records, "header": header}, LIMIT, lines)
+        else:
+            out("no header in the ring")
+            count += 1
+
+        status = "matches" if count == 0 else f"{count} mismatches"
+        report(f"segment {segment} frame {number}: {len(result.detections)} detections, "
+               f"{len(result.records)} records, errors {','.join(stages.error_names(result.errors)) or '-'}, "
+               f"{status}")
+        for line in lines:
+            report(f"  {line}")
+        failures += count
+
+    # ADC_SAT holds the counts of the last frame received
+    last = granted[-1] if granted else None
+    if run.adc_sat[segment] and last is not None and any(f is last for f in complete) and last.number not in run.aborted[segment]:
+        expected = [int(x) & 0xFFFF for x in last.adc_sat]
+        observed = [run.adc_sat[segment].get(x) for x in range(build.num_rx)]
+        bad = compare.compare_words_generic("ADC_SAT", expected, observed, LIMIT, Lines())
+        report(f"segment {segment}: ADC_SAT of frame {last.number} "
+               f"{'matches' if not bad else f'expected {expected} observed {observed}'}")
+        failures += bad
+
+    if segment in run.counters:
+        expected = (framed.dropped_beats, framed.excess_chirps)
+        bad = int(run.counters[segment] != expected)
+        report(f"segment {segment}: DROPPED_BEATS and EXCESS_CHIRPS {run.counters[segment]}"
+               f"{', expected ' + str(expected) if bad else ' match'}")
+        failures += bad
+
+    extra = sorted(set(run.done[segment]) - {f.number for f in complete})
+    if extra:
+        report(f"segment {segment}: frames {extra} done in the block but not complete in the model")
+        failures += len(extra)
+    return failures
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(__doc__)
+        return 2
+    run = Run(sys.argv[1])
+    results = []
+
+    def report(line):
+        print(line)
+        results.append(line)
+
+    failures = 0
+    for segment in range(run.segments):
+        failures += check_segment(run, segment, report)
+    if sum(len(done) for done in run.done.values()) == 0:
+        report("no frame finished")
+        failures += 1
+    (Path(sys.argv[1]) / "check.txt").write_text("\n".join(results) + "\n")
+    if failures:
+        print(f"TEST FAILED {failures} mismatches against the reference model")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
