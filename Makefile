@@ -10,12 +10,12 @@ SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
-.PHONY: all ci lint test elab mutants mutants-ci model synth pnr format clean
+.PHONY: all ci lint test elab formal mutants mutants-ci model synth pnr format clean
 
 all: ci
 
 # CI
-ci: lint test elab mutants-ci
+ci: lint test elab formal mutants-ci
 
 lint:
 	scripts/lint.sh $(BUILDS)
@@ -25,6 +25,9 @@ test:
 
 elab:
 	scripts/elab.sh default
+
+formal:
+	bash dv/formal/run.sh
 
 mutants:
 	python3 scripts/mutants.py run

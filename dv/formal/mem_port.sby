@@ -1,0 +1,24 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+bmc: timeout 900
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
+prep -top fv_mem_port
+
+[files]
+rtl/sgr_config.svh
+rtl/sgr_assert.svh
+rtl/sgr_pkg.sv
+rtl/sgr_mem_port.sv
+dv/formal/fv_mem_port.sv

@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out="$root/build/formal"
+cd "$root" || exit 1
+
+# TOOLS
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "formal: $tool not found"
+    exit 1
+  fi
+done
+
+# PROOFS
+# Each line gives the sby file, its task and the depth the result covers.
+proofs=(
+  "det_list prove unbounded(k=4)"
+  "det_list cover 20"
+  "ctrl_seq prove unbounded(pdr)"
+  "ctrl_seq cover 16"
+  "mem_port bmc 20"
+  "mem_port cover 20"
+)
+
+mkdir -p "$out"
+failed=0
+start=$SECONDS
+
+for entry in "${proofs[@]}"; do
+  read -r name task depth <<<"$entry"
+  work="$out/${name}_$task"
+  began=$SECONDS
+  sby -f -d "$work" "dv/formal/$name.sby" "$task" >"$work.log" 2>&1
+  status=$(awk '{print $1}' "$work/status" 2>/dev/null)
+  status=${status:-ERROR}
+  printf '%-10s %-6s %-8s depth %-15s %4ds\n' "$name" "$task" "$status" "$depth" $((SECONDS - began))
+  if [ "$status" != "PASS" ]; then
+    failed=1
+  fi
+done
+
+echo "formal: $((SECONDS - start))s in all"
+exit $failed
