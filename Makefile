@@ -24,7 +24,7 @@ test:
 	scripts/run_tests.sh
 
 elab:
-	scripts/elab.sh default
+	for build in $(BUILDS); do scripts/elab.sh $$build || exit 1; done
 
 formal:
 	bash dv/formal/run.sh
