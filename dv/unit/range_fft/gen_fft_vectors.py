@@ -104,7 +104,7 @@ def range_frames(rng, range_max_log2):
     frames = [
         (9, 0x3FF, ["tone", "noise", "tone"]),
         (10, int(rng.integers(0, 1 << 10)), ["noise", "tone"]),
-        (7, 0x000, ["quiet", "saturate"]),
+        (7, 0x000, ["quiet", "saturate", "saturate_first"]),
         (8, 0x0F5, ["tone", "noise"]),
         (7, 0x07F, ["noise", "tone"]),
         (10, 0x3FF, ["full", "tone"]),
@@ -130,6 +130,9 @@ def chirp_signal(rng, kind, n, channels):
         elif kind == "saturate":
             # One channel alone saturates, so the flag must reach the whole chirp.
             re[ch], im[ch] = full_scale(rng, n) if ch == channels - 1 else noise(rng, n, 40)
+        elif kind == "saturate_first":
+            # Only the first pair clips, so the flag has to be held over the later pairs.
+            re[ch], im[ch] = full_scale(rng, n) if ch == 0 else noise(rng, n, 40)
     return re, im
 
 
