@@ -17,31 +17,31 @@ First review
    * - An aborted frame (early frame start after chirp 200 of 384, or chirp-buffer overflow) had no way out of FRONT, so its slot and table banks stayed owned until reset.
      - high
      - Abort path: the cube writer discards the frame and the slot goes FRONT to FREE once the frame's issued cube writes have returned. The profile and slot checks come before a slot is taken.
-     - Sequencer abort transition in the control unit test; cube writer abort in the cube writer unit test. The top-level test of a truncated frame followed by three good frames and the formal ownership proof are not written yet.
+     - Top-level test of a truncated frame followed by three good frames (``dv/top/abort_then_good.f``); abort in the control and cube writer unit tests; the frame-sequencer proof of ``make formal`` includes FRONT to FREE on abort done.
    * - Port skew of up to one chirp overran a shared chirp buffer: port 3 leading port 0 by 6,500 cycles overwrote samples 0 to 36 of channels 14 and 15 before they were read.
      - high
      - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification.
-     - Ingress unit test with skew inside and outside the limit. The top-level skew test and the change from ``N = 1024`` to ``N = 256`` between frames are not written yet.
+     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). The change from ``N = 1024`` to ``N = 256`` is not run, because it is too slow in simulation.
    * - Bursts crossed 4 KiB (a snapshot at ``NUM_RX = 8`` over 0x1F80 to 0x20FF, a 24-beat row as 16 + 8, ring records).
      - high
      - The memory port splits every request at 4 KiB, each read piece with its own tag, and asserts that no AR or AW burst crosses 4 KiB. The memory model fails any crossing burst.
-     - Assertion in the memory port and protocol check in the AXI memory model, active in every test that uses them; the memory-port unit test drives requests across 4 KiB.
+     - Assertion in the memory port and protocol check in the AXI memory model, active in every test that uses them; the memory-port unit tests drive requests across 4 KiB; top-level tests at ``NUM_RX = 4`` and 8 (``dv/top/e2e_rx4.f``, ``dv/top/e2e_rx8.f``); bounded proof of no 4 KiB crossing in ``make formal``.
    * - A chirp that lost its TLAST absorbed the next chirp's first beats, so the port fell one chirp behind and the frame was lost.
      - high
      - A chirp closes at its ``N``-th beat. A chirp start on a port with an open chirp closes it as short. Beats after a closed chirp are dropped and counted.
-     - Ingress unit test with TLAST lost mid-frame.
+     - Ingress unit test with TLAST lost mid-frame; top-level stream fault test (``dv/top/stream_faults.f``).
    * - Angle scatter depended on R beat order: with channels 40 and 130 on one grid cell and tag 7 returning before tag 5, channel 40 won.
      - high
      - Double-buffered snapshot buffer as the read destination, and the scatter walks channels in ascending order after the last beat.
-     - Angle unit test with duplicate grid positions and reordered returns.
+     - Angle unit test with duplicate grid positions and reordered returns; top-level test with duplicate map entries and a memory model that reorders and interleaves (``dv/top/duplicate_map.f``).
    * - Whole-word SECDED turned the FFT's 64-bit tile writes and the Doppler's 128-bit writes into read-modify-writes, halving both rates.
      - high
      - The ECC word equals the write granule and each granule is its own bank (128-bit chirp words, 64-bit tile words, 128-bit plane words).
-     - Memory organisation in the front-end and Doppler units. ECC logic and its injection tests are not built yet.
+     - Full-rate checks with the final memory organisation: a 16 x 512 chirp in 4,096 cycles (``dv/unit/range_fft/range_fft_full_rate.f``) and a 128 x 192 plane in 6,148.5 cycles (``dv/unit/doppler/doppler_rate.f``). ECC logic and its injection tests are not built yet.
    * - Header, slot release and frame-done did not wait for the Doppler engine's last writes, so with ``Gr = 1, Tr = 2`` the header's B could return before plane 511's write-back B.
      - medium
      - Doppler-complete (watermark count ``N``, including power rows) gates the header, frame-done and BACK to FREE.
-     - Control unit test of the release conditions. The top-level test with the smallest CFAR window and delayed Doppler B responses is not written yet.
+     - Top-level test with delayed B responses on the Doppler ID and slot reuse (``dv/top/slow_doppler_b.f``), with a five-cell Doppler window because the range window is not built; release conditions in the control unit test and the frame-sequencer proof.
    * - The shadow profile could latch half an update (``L = 256`` with a 128-entry window).
      - medium
      - Staging set and commit bit; a frame request latches only the committed set; a commit in the same cycle gives the old set.
@@ -49,7 +49,7 @@ First review
    * - A ring smaller than one worst-case frame deadlocked for good.
      - medium
      - A ring smaller than a header plus ``2 * LIST_DEPTH`` records is refused by the region check.
-     - Control unit test of the region check. The top-level full-ring test is not written yet.
+     - Region check in the control unit test; point-cloud unit test at the minimum ring size with late software (``dv/unit/pcloud/pcloud_ring.f``); top-level test with more detections than ``LIST_DEPTH`` and a full ring drained late (``dv/top/ring_overflow_list64.f``).
    * - The envelope loop held a 16 x 16 multiply and a compare in one cycle, about 2.75 ns against 2.78 ns.
      - medium
      - The threshold multiply moves a stage ahead of the compare.
@@ -57,7 +57,7 @@ First review
    * - Clearing the 1,024-cell angle grid through one write port cost 1,024 cycles per detection.
      - medium
      - Per-cell valid bits cleared in one cycle.
-     - Angle unit test measuring cycles per detection.
+     - Angle unit test measuring 512.0 cycles per detection back to back (``dv/unit/angle/angle_rate.f``).
 
 The worst case of 4,096 detections all in the far half of range was not changed. It ends about 14.4 ms after the last chirp, inside the 15 ms target with little margin, and needs a full-frame run, which is not done.
 
@@ -79,20 +79,20 @@ Second review
    * - A profile change can place the new frame's cube over the cube still in the angle engine (N = 512 slot 1 at 48 MiB against N = 1024 slot 0 over 0 to 96 MiB).
      - high
      - DRAM bases moved out of the profile into region registers writable only while idle. A frame is refused when its cube or power map exceeds its region or any two regions overlap.
-     - Control unit test of the region checks and of the idle-only write rule.
+     - Control unit test of the region checks and of the idle-only write rule; top-level profile change with refused writes to a locked bank and to a region register (``dv/top/profile_change.f``).
    * - Reset in mid-traffic leaves the AXI slave with half a write burst and stale responses that the block takes as new.
      - high
      - ``CTRL.ENABLE`` is the halt control, ``STATUS.IDLE`` reports a drained block, and the specification allows ``rst_ni`` alone only when idle, otherwise the AXI slave path must be reset with the block.
-     - The top-level reset tests (memory kept running after a halt, and memory reset with the block) are not written yet.
+     - Top-level reset of block and memory together in mid-traffic (``dv/top/e2e_reset_all.f``) and of the block alone after ``IDLE`` with the memory kept running (``dv/top/e2e_reset_block.f``).
    * - After an early frame marker, the aborted frame's last chirp still in the repair unit and FFT reaches the cube writer and is taken as the new frame's first chirp.
      - high
      - Each chirp carries its frame number to the cube writer, which discards every sample of an aborted frame. The slot is freed only after the frame's writes have returned.
-     - Cube writer unit test of an abort with chirps of the aborted frame still arriving.
+     - Cube writer unit test of an abort with chirps of the aborted frame still arriving; top-level abort followed by good frames (``dv/top/abort_then_good.f``).
    * - A lost TLAST on the last chirp of a frame costs the whole frame, because the chirp stays open until the next frame's marker.
      - high
      - A chirp closes at its ``N``-th beat, and an open short chirp closes after ``chirp_timeout`` cycles without beats.
-     - Ingress unit test with TLAST lost on the last chirp of a frame and a timeout test.
+     - Ingress unit test with TLAST lost on the last chirp of a frame, closed by the timeout and by the next frame start; top-level stream fault test (``dv/top/stream_faults.f``).
    * - An exactly full ring looks empty, so software skips eight unread frames.
      - high
      - Both ring pointers carry a wrap bit, and full and empty are defined from it in the specification.
-     - Point-cloud ring test at the minimum ring size is not written yet.
+     - Point-cloud unit test at the minimum ring size, with frames as large as the whole ring and several unread frames (``dv/unit/pcloud/pcloud_ring.f``).

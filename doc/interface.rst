@@ -117,10 +117,10 @@ Framing on each port follows these rules:
 
 - A chirp is open from its chirp start until it closes. It closes normally on its ``N``-th beat, whether or not that beat has ``tlast``.
 - ``tlast`` before beat ``N-1`` closes the chirp as short. The missing samples are zero and the frame is flagged ``chirp_short``.
-- A chirp start on a port whose chirp is still open closes the open chirp as short first.
+- A chirp start on a port whose chirp is still open closes the open chirp as short first. If that was the port's last chirp of the frame, the frame completes on that port and is not aborted.
 - An open chirp that has had no beat for ``chirp_timeout`` cycles (profile field, 0 disables the timer) closes as short.
 - Beats after a chirp has closed and before the next chirp start are dropped, counted in ``DROPPED_BEATS`` and flag the frame ``chirp_long``.
-- A transmit slot other than the expected one on any port writes the whole chirp (all channels) as zeros at the expected chirp index and flags ``slot_error``.
+- A transmit slot other than the expected one on any port writes the whole chirp (all channels) as zeros at the expected chirp index and flags ``slot_error``. Its DC sums are zero. Ports that disagree on the frame or chirp number of one chirp-buffer half flag ``slot_error`` the same way.
 - Chirp starts on a port after it has delivered all ``L * NUM_TX`` chirps of a frame, and before its next frame start, are dropped with their beats, counted in ``EXCESS_CHIRPS`` and flag the last frame ``excess_chirps``.
 
 A few boundary cases follow from these rules:
@@ -168,6 +168,8 @@ A refused frame is counted in ``FRAMES_DROPPED``, sets ``IRQ_STATUS.FRAME_DROPPE
 Frames enter the back end in the order of their numbers. The Doppler engine takes the oldest BACK frame it has not processed. It may start frame n+1 while the angle engine and the point-cloud writer still work on frame n.
 
 An aborted frame (early frame start, chirp buffer overflow) gets no header. ``FRAMES_ABORTED`` counts it and ``IRQ_STATUS.FRAME_DROPPED`` is set. Every chirp carries its frame number from the chirp buffer to the cube writer, and the cube writer discards every sample of an aborted frame, including chirps still in the repair unit or the FFT when the abort happened. No sample of an aborted frame reaches DRAM after the abort, and no sample of it ever lands in another frame's cube.
+
+A frame refused while its ports are still streaming does not count as an open frame for ``STATUS`` bit 6 or ``STATUS.IDLE``. Because ``ENABLE`` is 0 after reset, a frame start before software has set it is refused and counted.
 
 ``CTRL.ENABLE`` is the halt control. With ``ENABLE`` at 0 new frames are refused, frames in flight finish, and ``STATUS.IDLE`` rises when both slots are FREE, the ingress has no open frame and no AXI transaction is outstanding. ``rst_ni`` may be asserted while traffic is in flight only if the AXI slave path (interconnect and memory controller) is reset with the block. Otherwise software must clear ``ENABLE`` and wait for ``IDLE`` first, because a reset leaves a half-written burst and outstanding responses in the slave that the block, after reset, cannot tell from new ones.
 
@@ -234,7 +236,7 @@ AXI4 master
 The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs.
 
 - Every burst is INCR (``AxBURST = 1``), full width (``AxSIZE = 5``), 1 to 16 beats, with ``AxCACHE = 4'b0011`` and ``AxPROT = 0``, and no burst crosses a 4 KiB boundary. The memory port splits a longer or crossing request into several bursts.
-- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers. The first W beat of a burst comes no earlier than the cycle after its ``AWVALID`` rises and never waits for ``AWREADY``, as AXI requires, so a slave that holds ``AWREADY`` until it sees W data does not deadlock. Up to 16 write bursts are outstanding, and at 16 the next AW is held.
+- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers, and except for cube bursts of an aborted frame that the memory port had already accepted, which go out with ``WSTRB`` zero so that no sample of the frame reaches DRAM. The first W beat of a burst comes no earlier than the cycle after its ``AWVALID`` rises and never waits for ``AWREADY``, as AXI requires, so a slave that holds ``AWREADY`` until it sees W data does not deadlock. Up to 16 write bursts are outstanding, and at 16 the next AW is held.
 - Requests are 32-byte aligned. Each direction accepts at most one client request every two cycles.
 - Reads use ARIDs 0 to 31 as tags. A tag is taken per AXI burst when the request is granted and freed on the burst's last R beat. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
 - The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.

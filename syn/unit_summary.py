@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+import collections
+import json
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+
+def synth_stats(stat_file):
+    cells = 0
+    area = 0.0
+    macros = collections.Counter()
+    macro_area = 0.0
+    for line in stat_file.read_text().splitlines():
+        match = re.match(r"\s+(\d+)\s+([\d.E+]+)\s+(\S+)$", line)
+        if not match:
+            continue
+        count, cell_area, name = int(match[1]), float(match[2]), match[3]
+        if name == "cells":
+            continue
+        if name.startswith("fake"):
+            macros[name] += count
+            macro_area += cell_area
+        else:
+            cells += count
+            area += cell_area
+    return cells, area, macros, macro_area
+
+
+def parse_sections(log_file):
+    sections = {}
+    label = None
+    for line in log_file.read_text().splitlines():
+        if line.startswith("== "):
+            label = line[3:]
+            sections[label] = []
+        elif label:
+            sections[label].append(line)
+    return sections
+
+
+def path_summary(lines):
+    text = "\n".join(lines)
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack", text, re.M)
+    start = re.search(r"^Startpoint: (\S+)", text, re.M)
+    end = re.search(r"^Endpoint: (\S+)", text, re.M)
+    cells = re.findall(r"^\s+(\d+)\s+[\d.]+\s+[\d.]+ [v^] \S+ \((\w+?)_ASAP7\w*\)", text, re.M)
+    logic = collections.Counter(cell for _, cell in cells)
+    return {
+        "slack": float(slack[1]) if slack else None,
+        "start": start[1] if start else "?",
+        "end": end[1] if end else "?",
+        "logic": ", ".join(f"{count} {cell}" for cell, count in logic.most_common()),
+    }
+
+
+def split_parts(lines):
+    parts = {}
+    name = None
+    for line in lines:
+        if line in ("failing endpoints", "worst path", "worst register path"):
+            name = line
+            parts[name] = []
+        elif name:
+            parts[name].append(line)
+    return parts
+
+
+def print_section(label, lines):
+    parts = split_parts(lines)
+    failing = sum(1 for line in parts.get("failing endpoints", [])
+                  if re.search(r"\s-\d+\.\d+\s*\(VIOLATED\)|\s-\d+\.\d+\s*$", line))
+    print(f"[{label}] failing endpoints {failing}")
+    for name in ("worst path", "worst register path"):
+        if name not in parts:
+            continue
+        summary = path_summary(parts[name])
+        print(f"  {name}: slack {summary['slack']}  {summary['start']} -> {summary['end']}")
+        print(f"    {summary['logic']}")
+
+
+def main():
+    build = "default"
+    units = sys.argv[1:]
+    for unit in units:
+        work = ROOT / "build" / f"syn_{unit.removeprefix('sgr_')}"
+        base = f"asap7/{unit}_{build}/base"
+        stat_file = work / "reports" / base / "synth_stat.txt"
+        log_file = work / "logs" / base / "slack_paths.log"
+        print(f"## {unit}")
+        if not stat_file.exists():
+            print("no synthesis result")
+            continue
+        cells, area, macros, macro_area = synth_stats(stat_file)
+        macro_list = ", ".join(f"{count} {name}" for name, count in macros.items()) or "none"
+        print(f"cells {cells}  area {area:.0f} um2  macros {sum(macros.values())} ({macro_list})"
+              f"  macro area {macro_area:.0f} um2")
+        floorplan_json = work / "logs" / base / "2_1_floorplan.json"
+        if floorplan_json.exists():
+            metrics = json.loads(floorplan_json.read_text())
+            print(f"floorplan setup ws {metrics.get('floorplan__timing__setup__ws')}"
+                  f"  instances {metrics.get('floorplan__design__instance__count')}")
+        if not log_file.exists():
+            print("no timing report")
+            continue
+        for label, lines in parse_sections(log_file).items():
+            print_section(label, lines)
+
+
+if __name__ == "__main__":
+    main()

@@ -21,7 +21,7 @@ Shangrao-RSP is the signal-processing block of a 4D imaging radar, written in Sy
 - Point-cloud ring with frame headers and wrap-bit pointers, frame-done, frame-dropped and error interrupts.
 - Staged profiles with a commit bit, double-banked coefficient tables, and region registers checked at every frame start.
 
-What is not built yet is in the known-issues list (doc/known_issues.rst).
+What is not built yet is listed in Known issues, under Features not built.
 
 ## Layout
 
@@ -36,13 +36,14 @@ What is not built yet is in the known-issues list (doc/known_issues.rst).
 
 ## Use
 
-The test command is `make ci`, which runs lint, elab, test and the mutants of the units whose own tests pass. `.ci/run` installs what it needs and calls it.
+The test command is `make ci`, which runs lint, test, elab, formal and the mutants of the units whose own tests pass. `.ci/run` installs what it needs and calls it.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test, ending in a `N passed, N failed` line |
+| `make formal` | SymbiYosys proofs of the detection list, the frame sequencer and the memory port's read tags |
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests |
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout (outside CI) |
@@ -53,3 +54,15 @@ Only figures that a make target measured are listed.
 
 | figure | required | measured | target |
 |---|---|---|---|
+| 16 x 512 range FFT chirp, back to back | about 4,100 cycles | 4,096 cycles | `make test` (dv/unit/range_fft/range_fft_full_rate.f) |
+| 128 x 192 Doppler plane with fill and write-back | about 6,144 cycles | 6,148.5 cycles | `make test` (dv/unit/doppler/doppler_rate.f) |
+| angle engine, detections back to back | 512 cycles each | 512.0 cycles | `make test` (dv/unit/angle/angle_rate.f) |
+| range-Doppler rms error against float64, reference model at the full profile | at least 70 dB below the strongest cell | 97.8 dB below | `make test` (dv/unit/model/model_figures.f) |
+| two targets 60 dB apart, reference model | both detected | both detected | `make test` (dv/unit/model/model_figures.f) |
+| RTL against the reference model, N = 128, L = 32, three frames | bit-true | bit-true on every stage | `make test` (dv/top/e2e_small.f) |
+| last record after the last chirp | within 15 ms | not measured | |
+| useful beats during plane reads and cube writes | 80% and 70% | not measured | |
+| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | CFAR -1,196 ps worst slack, nine other units positive, Doppler not run, block not run | `syn/floorplan_units.sh` (outside CI) |
+
+The accuracy figures come from the reference model. The RTL is bit-true to the model at the top level on small profiles only, so they carry over to the RTL where that holds. Everything not measured is listed in Known issues.
+
