@@ -10,7 +10,7 @@ SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
-.PHONY: all ci lint test elab formal mutants mutants-ci model synth pnr format clean
+.PHONY: all ci lint test elab formal mutants mutants-ci model synth floorplan pnr format clean
 
 all: ci
 
@@ -42,6 +42,11 @@ model:
 synth:
 	mkdir -p $(SYN_WORK)
 	TMPDIR=/tmp $(SYN_FLOW) synth
+
+UNITS ?= sgr_det_list sgr_repair sgr_cfar sgr_pcloud sgr_mem_port sgr_cube_writer sgr_ingress sgr_ctrl sgr_range_fft sgr_angle sgr_doppler
+
+floorplan:
+	syn/floorplan_units.sh $(UNITS)
 
 pnr:
 	mkdir -p $(SYN_WORK)

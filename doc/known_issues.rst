@@ -18,7 +18,7 @@ Targets not measured
 - The 15 ms latency from a frame's last chirp to its last record is not measured. The top-level tests run small profiles (``N = 128``, ``L = 32``) without full chirp timing, and the 384-chirp run at full timing does not exist yet.
 - The useful-beat ratios (80% during plane reads, 70% during cube writes) are not measured. The memory port counters that give them exist and are checked in the memory-port unit test, but no test reads them over a plane-read or cube-write phase.
 - The range-Doppler accuracy figure (``make test``, ``dv/unit/model/model_figures.f``) is measured on the reference model at the full profile. The top-level tests show the RTL bit-true to the model on small profiles only, not at the full profile.
-- The 360 MHz clock is missed by CFAR in a pre-placement estimate (``syn/floorplan_units.sh``, synthesis and the first floorplan step at the slow corner, ideal clocks, no wires): -1,196 ps from the profile inputs and -706 ps from ``frame_slot_q`` to the read address pins of the 82 row-memory macros, through the wrap-around index arithmetic and one gate that drives all 82 macros. The fix is to register the read address in front of the RAM. Nine other units show positive slack in the same estimate (det_list +2 ps, ingress +11 ps, cube writer +11 ps, the rest above +600 ps); the Doppler engine was not run. The whole block has not been synthesized, ``make pnr`` has not been run, and the default build maps to about 780 fakeregfile macros, which is too many to place.
+- The 360 MHz clock is missed by CFAR in a pre-placement estimate (``make floorplan``, synthesis and the first floorplan step at the slow corner, ideal clocks, no wires): -1,196 ps from the profile inputs and -706 ps from ``frame_slot_q`` to the read address pins of the 82 row-memory macros, through the wrap-around index arithmetic and one gate that drives all 82 macros. The fix is to register the read address in front of the RAM. Nine other units show positive slack in the same estimate (det_list +2 ps, ingress +11 ps, cube writer +11 ps, the rest above +600 ps); the Doppler engine was not run. The whole block has not been synthesized, ``make pnr`` has not been run, and the default build maps to about 780 fakeregfile macros, which is too many to place.
 - The cube writer's tile buffers take 256 fakeram macros and CFAR's 32-bit rows sit in 64-bit regfile macros with half of each unused, because the 1R1W wrapper can only pick fakeregfile.
 - ``make synth`` uses one work folder and all cores, so two blocks cannot be synthesized at the same time.
 - The CI run takes far longer than the 10-minute aim on 2 cores, because the top-level tests need four separate full builds of the block.

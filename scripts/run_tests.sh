@@ -23,8 +23,8 @@ if [[ -f dv/known_failing.txt ]]; then
   done <dv/known_failing.txt
 fi
 
-# One test per core, each building with one job
-export BUILD_JOBS=1
+# One test per core; builds share the cores
+export BUILD_JOBS=$(nproc)
 printf '%s\n' "${tests[@]}" | xargs -r -P "$(nproc)" -I{} \
   bash -c 'scripts/run_test.sh "$1" >"$2/$(echo "$1" | tr / _).log" 2>&1' _ {} "$results"
 

@@ -62,7 +62,7 @@ Only figures that a make target measured are listed.
 | RTL against the reference model, N = 128, L = 32, three frames | bit-true | bit-true on every stage | `make test` (dv/top/e2e_small.f) |
 | last record after the last chirp | within 15 ms | not measured | |
 | useful beats during plane reads and cube writes | 80% and 70% | not measured | |
-| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | CFAR -1,196 ps worst slack, nine other units positive, Doppler not run, block not run | `syn/floorplan_units.sh` (outside CI) |
+| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | CFAR -1,196 ps worst slack, nine other units positive, Doppler not run, block not run | `make floorplan` (outside CI) |
 
 The accuracy figures come from the reference model. The RTL is bit-true to the model at the top level on small profiles only, so they carry over to the RTL where that holds. Everything not measured is listed in Known issues.
 
