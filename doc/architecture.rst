@@ -170,3 +170,13 @@ At the full profile (``N = 512``, ``L = 128``, 192 virtual channels, 20 us chirp
      - about 9 ms plus angle backlog, 15 ms required
 
 These are the plan's figures. Measured figures are in the README with the make target that measured them.
+
+Ordering models
+---------------
+
+Before the memory port and sequencer RTL were written, the DRAM ordering protocol was model-checked in Murphi (``make model``, outside CI). Both models pass.
+
+- The message model has two cube slots, two planes, the five memory clients and a memory that reorders reads and returns B responses out of order across IDs. It checks ownership, data (a read returns the latest completed write), order and deadlock. It leaves out more than one location per plane, more than one detection per plane, Doppler reads with more than one tag, the CFAR delay, profiles, table banks, ring wrap and ring full, error responses, reset and the power-map contents (only their B responses are modelled), and it cuts frame numbers to one generation bit per slot.
+- The port pipeline model steps the memory port one clock at a time with its tag table, reservations, write slots, per-ID order, W commands and B queue. It uses three tags (client limits 2 and 1), two write clients, two write slots and 2-beat requests, and leaves out data, counters and ``idle_o``. Reads and writes never run together in it, so the error-log priority and a full B queue are left to the memory-port unit test.
+
+The models found four cases. Write-back of frame n+1 stacked behind frame n overflowed a write queue, so the 16-write limit became part of the port. A slot could be freed while the Doppler engine had not yet left its frame, so BACK to FREE waits for the engine to have taken the frame and reached Doppler-complete. A slave that holds ``AWREADY`` until it sees W data deadlocked a port that waited for ``AWREADY``, so W follows ``AWVALID`` without waiting. A request that crosses 4 KiB from a client with one tag was never granted, so every read client may hold at least two tags. Each has a memory-port unit test or a frame-sequencer proof.
