@@ -4,7 +4,7 @@ set -uo pipefail
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 
-results=build/test/results
+results=${BUILD_ROOT:-build/test}/results
 rm -rf "$results"
 mkdir -p "$results"
 
