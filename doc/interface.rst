@@ -146,7 +146,7 @@ A frame request is granted when all of the following hold, and is refused otherw
 
 - ``CTRL.ENABLE`` is 1;
 - a cube slot is FREE (slot 0 is taken first when both are FREE);
-- the committed profile is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3;
+- the committed profile is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3, and with ``cfar_range_en`` set also ``cfar_tr >= 1`` and ``1 <= cfar_os_k <= 2*cfar_tr``;
 - the regions are valid: every base 4 KiB aligned, ``CUBE_SIZE`` and ``POWER_SIZE`` multiples of 4 KiB, ``RING_SIZE`` a multiple of 32 bytes with ``RING_SIZE >= 32 + 2 * LIST_DEPTH * 16``, ``N * L * NUM_VCH * 4 <= CUBE_SIZE``, ``N * L * 4 <= POWER_SIZE``, and no two of the five regions (cube 0, cube 1, power 0, power 1, ring, each from its base over its size) overlapping.
 
 A refused frame is counted in ``FRAMES_DROPPED``, sets ``IRQ_STATUS.FRAME_DROPPED`` and the reason bit in ``ERR_STATUS``, and takes no slot and no frame number. A granted frame gets the next frame number (the first frame after reset is 0, 16 bits, wrapping) and its slot goes from FREE to FRONT.
@@ -201,7 +201,7 @@ The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame
    * - 4
      - error flags of the frame (layout as ``ERR_STATUS[10:0]``)
    * - 5
-     - ``n_log2`` in [3:0], ``l_log2`` in [7:4]
+     - ``n_log2`` in [3:0], ``l_log2`` in [7:4], cube slot in [8], interference runs of the frame in [31:16] (saturating)
    * - 6
      - total ADC saturation count of the frame, saturating at ``2^32 - 1``
    * - 7
@@ -241,6 +241,7 @@ The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs
 - Reads use ARIDs 0 to 31 as tags. A tag is taken per AXI burst when the request is granted and freed on the burst's last R beat. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
 - The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.
 - A SLVERR or DECERR response is counted in ``AXI_ERR_COUNT`` (once per erroring R beat or B response), its client, direction and burst address are logged in ``AXI_ERR_INFO`` and ``AXI_ERR_ADDR``, and the frame is flagged ``axi_error``. When a read and a write error arrive in the same cycle the read error is logged first and ``BREADY`` may drop for a cycle. ``RREADY`` never drops out of reset. The data of an erroring read are used as returned.
+- The useful-beat ratio of a client over an interval is the increase of its ``MEM_BEATS`` divided by the increase of its ``MEM_ACTIVE`` over that interval, so it is the share of the client's active cycles in which one of its data beats moved. The plane-read phase of a frame runs from the Doppler engine's first read request of the frame to the last R beat of its plane ``N - 1``, and the cube-write phase from the cube writer's first write request of the frame to the B response of its last cube write. The Doppler read client (3) must reach at least 80% over the plane-read phase and the cube writer (0) at least 70% over the cube-write phase.
 - Ownership of DRAM changes hands only on B responses, never through AXI ordering. The Doppler engine reads a cube slot only after its last cube write's B response, the angle engine reads plane ``r`` only after the watermark count of its slot exceeds ``r`` (the watermark count is the number of leading planes, from plane 0, whose write-back and power row have all their B responses, and the frame is Doppler-complete when it reaches ``N``), and a slot is reused only after its last snapshot data has returned.
 
 .. list-table:: Traffic per client
@@ -273,12 +274,63 @@ Every value below is an exact integer. Where a step can clip, the clip sets the 
 DC removal and window
 ~~~~~~~~~~~~~~~~~~~~~
 
-For each chirp and channel the ingress sums the ``N`` samples, I and Q separately, after zero fill of a short chirp. The DC estimate is ``dc = round(sum, n_log2)``, per component. Each sample ``x[n]`` becomes ``y[n] = sat16(x[n] - dc)``, per component, and then ``z[n] = sat16(round(y[n] * w[n], 15))`` per component, with ``w[n]`` the 16-bit unsigned range window coefficient (32768 is a gain of one) from the bank the profile selects. Clips here set ``range_overflow``.
+For each chirp and channel the ingress sums the ``N`` samples, I and Q separately, after zero fill of a short chirp. The DC estimate is ``dc = round(sum, n_log2)``, per component. Each sample ``x[n]`` becomes ``y[n] = sat16(x[n] - dc)``, per component. Interference repair turns ``y[n]`` into ``r[n] = round(y[n] * g[n], 15)`` per component, with the repair gain ``g[n]`` defined below (32768 where nothing is repaired, so ``r = y``). The window then gives ``z[n] = sat16(round(r[n] * w[n], 15))`` per component, with ``w[n]`` the 16-bit unsigned range window coefficient (32768 is a gain of one) from the bank the profile selects. Clips here set ``range_overflow``.
 
-Interference repair is not built yet. Its profile fields are stored and have no effect, so the samples pass unchanged between DC removal and window. When it is built, two rules bind it so that a strong target cannot blank a channel:
+Interference repair
+~~~~~~~~~~~~~~~~~~~
 
-- A burst ends after ``repair_max_burst`` samples even if the samples are still above the threshold, and the envelope then tracks the magnitude again.
-- After reset, and for a channel whose saved state is not valid, the envelope is seeded from the data of the channel's first chirp instead of from zero.
+Repair runs per receive channel over the samples ``y[n]``, ``n = 0..N-1``, of each chirp in order, including zero-filled and zeroed chirps, and carries its state from one chirp of a channel to the next chirp of the same channel. With ``repair_en`` at 0 every gain is 32768, the counts do not move and the saved state of every channel processed becomes not valid.
+
+For each sample:
+
+- The magnitude is ``m = max(|y.i|, |y.q|) + (min(|y.i|, |y.q|) >> 1)``, 0 to 49,152.
+- The scaled magnitude is ``t = repair_thresh * m``. ``repair_thresh`` is the threshold factor in 1/16 steps (48 is 3.0).
+- The state is ``H``, the envelope times ``repair_thresh``, 24 bits unsigned, and a mode of NORMAL, BURST or TRACK with a burst length ``b``.
+- The sample is a hit when ``16 * m > H``.
+
+The mode and ``H`` step as follows, with ``H`` and the mode before the sample deciding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - sample
+     - sample is zeroed
+     - next mode
+     - next ``H``
+   * - NORMAL or BURST
+     - hit, and ``b < repair_max_burst`` (``b`` is 0 in NORMAL)
+     - yes
+     - BURST, ``b + 1``
+     - ``H``
+   * - NORMAL or BURST
+     - hit, and ``b = repair_max_burst``
+     - no
+     - TRACK
+     - ``(15 * H + t) >> 4``
+   * - NORMAL or BURST
+     - not a hit
+     - no
+     - NORMAL, ``b = 0``
+     - ``(15 * H + t) >> 4``
+   * - TRACK
+     - hit
+     - no
+     - TRACK
+     - ``(15 * H + t) >> 4``
+   * - TRACK
+     - not a hit
+     - no
+     - NORMAL, ``b = 0``
+     - ``(15 * H + t) >> 4``
+
+So a burst ends when the samples fall back below the threshold, or after ``repair_max_burst`` zeroed samples, after which the envelope tracks the magnitude with no zeroing until a sample falls below the threshold. A strong target that appears suddenly is therefore zeroed for at most ``repair_max_burst`` samples. With ``repair_max_burst`` at 0 nothing is ever zeroed.
+
+A channel whose saved state is not valid (after reset, or after a chirp with ``repair_en`` at 0) starts its chirp in NORMAL with ``H = t`` of its sample 0, so the envelope is seeded from its own data. A channel with a valid saved state starts its chirp with the ``H``, mode, ``b`` and taper position saved at the end of its previous chirp, so a burst that straddles a chirp boundary stays zeroed, and the trailing taper continues, on both sides of it.
+
+The gain ``g[n]`` is 0 for a zeroed sample. Around each run of zeroed samples a raised-cosine taper of ``K = repair_taper`` samples (0 to 32) is applied on both sides. A sample that is not zeroed and lies ``j`` samples (``1 <= j <= K``) before the first or after the last zeroed sample of a run gets the taper gain ``c(K, j) = floor(16384 * (1 - cos(pi * j / (K + 1))) + 0.5)``, and a sample under two tapers gets the smaller gain. Every other sample has ``g = 32768``. The leading taper reaches back only within the same chirp of the channel, because the earlier chirp has already gone to the range FFT. The trailing taper counts on across the chirp boundary. ``c(K, j)`` comes from a constant table of the 528 pairs ``1 <= j <= K <= 32``.
+
+Per frame the unit counts the runs of zeroed samples (a run that continues from the previous chirp of the channel is not counted again) and the zeroed samples, over all channels and chirps of the frame. The counts of the last received frame are readable in ``REPAIR_BURSTS`` and ``REPAIR_ZEROED``, and the run count, saturating at 65,535, is in word 5 of the frame header.
 
 FFT
 ~~~
@@ -325,18 +377,28 @@ Each channel's ``z[0..N-1]`` is transformed with ``fft(z, n_log2, range_scale)``
 Doppler and power
 ~~~~~~~~~~~~~~~~~
 
-For plane ``r`` and virtual channel ``v``, ``u[l] = sat16(round(cube[r][l][v] * wd[l], 15))`` per component with ``wd`` the 16-bit unsigned Doppler window from the selected bank, and ``U = fft(u, l_log2, doppler_scale)``. Bin ``d`` of ``U`` replaces loop ``d`` of the plane. Clips set ``doppler_overflow``. TDM-MIMO phase correction is not built yet: ``tdm_en`` and ``tdm_step`` are stored and have no effect.
+For plane ``r`` and virtual channel ``v``, ``u[l] = sat16(round(cube[r][l][v] * wd[l], 15))`` per component with ``wd`` the 16-bit unsigned Doppler window from the selected bank, and ``U = fft(u, l_log2, doppler_scale)``. Bin ``d`` of ``U`` replaces loop ``d`` of the plane. Clips set ``doppler_overflow``.
 
-The power of cell ``(r, d)`` is ``min((sum over v of U_v[d].i^2 + U_v[d].q^2) >> power_shift, 2^32 - 1)``, with the sum exact. The cap at ``2^32 - 1`` sets no flag, and neither does the cap of the CFAR noise estimate.
+With ``tdm_en`` at 1 the Doppler output of every virtual channel ``v`` of transmit slot ``m = v / NUM_RX`` is corrected for the target motion between slot 0 and slot ``m``. With the signed bin ``ds = d`` for ``d < L/2`` and ``d - L`` otherwise, the phase index is ``ph = (tdm_step * m * ds) mod 2^16`` and the table index ``t = ((ph + 32) >> 6) mod 1024``. The corrected bin is ``U'_v[d] = cmul(U_v[d], W[t], 14)`` with ``W`` the twiddle table of the FFT, and a clip sets ``doppler_overflow``. ``tdm_step`` is the phase in 1/65536 of a turn per transmit slot and Doppler bin. Software sets it to ``round(65536 / (NUM_TX * L))``, which removes ``exp(j 2 pi m ds / (NUM_TX L))``. Slot 0 passes unchanged, because ``W[0]`` is exactly one. With ``tdm_en`` at 0, ``U' = U``. ``U'`` replaces the plane and gives the power.
+
+The power of cell ``(r, d)`` is ``min((sum over v of U'_v[d].i^2 + U'_v[d].q^2) >> power_shift, 2^32 - 1)``, with the sum exact. The cap at ``2^32 - 1`` sets no flag, and neither does the cap of the CFAR noise estimate.
 
 CFAR
 ~~~~
 
-For cell ``(r, d)`` of power ``p`` the Doppler test forms the sums of ``cfar_td`` training cells on each side beyond ``cfar_gd`` guard cells, wrapping around the row:
-``SL = sum over i = 1..cfar_td of P[r][(d - cfar_gd - i) mod L]`` and ``SR = sum over i = 1..cfar_td of P[r][(d + cfar_gd + i) mod L]``.
-In CA mode ``S = SL + SR``. The threshold is ``T = (cfar_alpha_d * S) >> 8`` and the test passes when ``p > T``. The noise estimate carried by the detection is ``min(T, 2^32 - 1)``. GO and SO modes, the ordered-statistic range test and the local-peak test are not built yet: ``cfar_mode`` must be CA, and ``cfar_range_en`` and ``cfar_peak_en`` are stored and have no effect. With ``cfar_doppler_en`` at 0 every cell passes and the noise estimate is 0.
+CFAR decides every cell ``(r, d)`` of the power map, with ``P[r][d]`` the power of the cell and ``p = P[r][d]``. Three tests can be enabled in the profile. A cell is a detection when every enabled test passes, so with none enabled every cell is a detection.
 
-A cell is a detection when every enabled test passes. Detections leave CFAR in range-then-Doppler order (``r`` ascending, then ``d`` ascending). The detection list keeps the first ``LIST_DEPTH`` detections of each frame and counts the rest.
+The Doppler test (``cfar_doppler_en``) forms the sums of ``cfar_td`` training cells on each side beyond ``cfar_gd`` guard cells, wrapping around the row:
+``SL = sum over i = 1..cfar_td of P[r][(d - cfar_gd - i) mod L]`` and ``SR = sum over i = 1..cfar_td of P[r][(d + cfar_gd + i) mod L]``.
+The estimate is ``S = SL + SR`` in CA mode, ``S = 2 * max(SL, SR)`` in GO mode and ``S = 2 * min(SL, SR)`` in SO mode, so one ``cfar_alpha_d`` means the same in all three. The threshold is ``TD = (cfar_alpha_d * S) >> 8`` and the test passes when ``p > TD``.
+
+The range test (``cfar_range_en``) is ordered-statistic over the same Doppler bin. The leading side is the ``cfar_tr`` cells ``P[r - cfar_gr - i][d]`` and the trailing side the ``cfar_tr`` cells ``P[r + cfar_gr + i][d]``, ``i = 1..cfar_tr``. A side is used only when all its rows lie in ``0..N-1``. With both sides used the training set has ``2 * cfar_tr`` cells and the rank is ``k = cfar_os_k``. Near a range edge one side is dropped, the set is the other side's ``cfar_tr`` cells and the rank is ``(cfar_os_k + 1) >> 1``. The profile check guarantees that at least one side is always used. ``X`` is the ``k``-th smallest value of the set (``k = 1`` is the minimum, equal values each take a rank), the threshold is ``TR = (cfar_alpha_r * X) >> 8`` and the test passes when ``p > TR``.
+
+The local-peak test (``cfar_peak_en``) compares ``p`` with the eight neighbours ``P[r + a][(d + b) mod L]``, ``a`` and ``b`` in -1, 0, 1 and not both 0. A neighbour row outside ``0..N-1`` is ignored. A neighbour comes earlier when its row is smaller, or its row is ``r`` and its Doppler index (after the wrap) is smaller than ``d``. The test passes when ``p`` is greater than every earlier neighbour and not less than every later one, so exactly one cell of a plateau passes.
+
+The noise estimate carried by a detection is ``min(TD, 2^32 - 1)`` with only the Doppler test enabled, ``min(TR, 2^32 - 1)`` with only the range test, ``min(max(TD, TR), 2^32 - 1)`` with both, and 0 with neither. The local-peak test does not change it. The caps set no flag.
+
+Detections leave CFAR in range-then-Doppler order (``r`` ascending, then ``d`` ascending). The detection list keeps the first ``LIST_DEPTH`` detections of each frame and counts the rest.
 
 Angle
 ~~~~~
@@ -502,6 +564,16 @@ Registers are 32 bits at word-aligned byte addresses. An access to an unmapped a
      - RW, idle only
      - 0
      - ring bytes
+   * - 0x088
+     - ``REPAIR_BURSTS``
+     - RO
+     - 0
+     - runs of zeroed samples in the last received frame
+   * - 0x08C
+     - ``REPAIR_ZEROED``
+     - RO
+     - 0
+     - zeroed samples in the last received frame
    * - 0x100 to 0x130
      - staging profile
      - RW
