@@ -275,4 +275,35 @@ package sgr_pkg;
     logic [31:0] frame;
   } header_t;
 
+  // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
+  localparam int unsigned NUM_ECC_MEMS = 3;
+  localparam int unsigned ECC_CHIRP = 0;  // ingress chirp buffer
+  localparam int unsigned ECC_TILE = 1;  // cube writer tile buffers
+  localparam int unsigned ECC_PLANE = 2;  // Doppler plane buffers
+  localparam int unsigned ECC_BIT_W = 8;  // bit index in a code word, check bits above the data
+  localparam int unsigned ECC_ADDR_W = 20;  // bank and word of a memory
+
+  typedef struct packed {
+    logic armed;  // flip bits in the next write, or every write while continuous
+    logic continuous;
+    logic two_bits;
+    logic [ECC_BIT_W-1:0] bit_a;
+    logic [ECC_BIT_W-1:0] bit_b;  // second bit, with two_bits
+  } ecc_inject_t;
+
+  typedef struct packed {
+    logic injected;  // an armed injection was applied to a write this cycle
+    logic [2:0] corrected;  // reads corrected this cycle
+    logic [2:0] uncorrectable;  // reads with a double error this cycle
+    logic [ECC_ADDR_W-1:0] addr;  // one uncorrectable word of this cycle
+  } ecc_event_t;
+
+  // INTERFERENCE REPAIR COUNTS OF A FRAME, GIVEN WITH ITS LAST CHIRP
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic slot;
+    logic [31:0] runs;  // saturating
+    logic [31:0] zeroed;  // saturating
+  } repair_count_t;
+
 endpackage
