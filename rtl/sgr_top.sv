@@ -130,6 +130,16 @@ module sgr_top
   logic [NUM_ERR_SOURCES-1:0]       err_slot;
   err_flags_t [NUM_ERR_SOURCES-1:0] err_flags;
 
+  // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
+  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;
+  ecc_event_t  [NUM_ECC_MEMS-1:0] ecc_event;
+
+  // INTERFERENCE REPAIR COUNTS
+  logic          repair_count_valid;
+  repair_count_t repair_count;
+
+  assign ecc_inject = '0;
+
   // RING
   addr_t       ring_base;
   logic [31:0] ring_size;
