@@ -304,7 +304,7 @@ The mode and ``H`` step as follows, with ``H`` and the mode before the sample de
      - BURST, ``b + 1``
      - ``H``
    * - NORMAL or BURST
-     - hit, and ``b = repair_max_burst``
+     - hit, and ``b >= repair_max_burst``
      - no
      - TRACK
      - ``(15 * H + t) >> 4``
@@ -324,13 +324,13 @@ The mode and ``H`` step as follows, with ``H`` and the mode before the sample de
      - NORMAL, ``b = 0``
      - ``(15 * H + t) >> 4``
 
-So a burst ends when the samples fall back below the threshold, or after ``repair_max_burst`` zeroed samples, after which the envelope tracks the magnitude with no zeroing until a sample falls below the threshold. A strong target that appears suddenly is therefore zeroed for at most ``repair_max_burst`` samples. With ``repair_max_burst`` at 0 nothing is ever zeroed.
+So a burst ends when the samples fall back below the threshold, or after ``repair_max_burst`` zeroed samples, after which the envelope tracks the magnitude with no zeroing until a sample falls below the threshold. A run of zeroed samples is therefore never longer than ``repair_max_burst``, and a strong target that appears suddenly and stays above the threshold is zeroed for exactly that many samples. A target whose magnitude dips below the threshold in TRACK can start a new run. With ``repair_max_burst`` at 0 nothing is ever zeroed.
 
 A channel whose saved state is not valid (after reset, or after a chirp with ``repair_en`` at 0) starts its chirp in NORMAL with ``H = t`` of its sample 0, so the envelope is seeded from its own data. A channel with a valid saved state starts its chirp with the ``H``, mode, ``b`` and taper position saved at the end of its previous chirp, so a burst that straddles a chirp boundary stays zeroed, and the trailing taper continues, on both sides of it.
 
-The gain ``g[n]`` is 0 for a zeroed sample. Around each run of zeroed samples a raised-cosine taper of ``K = repair_taper`` samples (0 to 32) is applied on both sides. A sample that is not zeroed and lies ``j`` samples (``1 <= j <= K``) before the first or after the last zeroed sample of a run gets the taper gain ``c(K, j) = floor(16384 * (1 - cos(pi * j / (K + 1))) + 0.5)``, and a sample under two tapers gets the smaller gain. Every other sample has ``g = 32768``. The leading taper reaches back only within the same chirp of the channel, because the earlier chirp has already gone to the range FFT. The trailing taper counts on across the chirp boundary. ``c(K, j)`` comes from a constant table of the 528 pairs ``1 <= j <= K <= 32``.
+The gain ``g[n]`` is 0 for a zeroed sample. Around each run of zeroed samples a raised-cosine taper of ``K = min(repair_taper, 32)`` samples is applied on both sides. A sample that is not zeroed and lies ``j`` samples (``1 <= j <= K``) before the first or after the last zeroed sample of a run gets the taper gain ``c(K, j) = floor(16384 * (1 - cos(pi * j / (K + 1))) + 0.5)``, and a sample under two tapers gets the smaller gain. Every other sample has ``g = 32768``. The leading taper reaches back only within the same chirp of the channel, because the earlier chirp has already gone to the range FFT. The trailing taper counts on across the chirp boundary, and the saved distance ``j`` is used with the ``K`` of the next chirp, so a profile with a shorter taper ends it once ``j`` passes its ``K``. ``c(K, j)`` comes from a constant table of the 528 pairs ``1 <= j <= K <= 32``.
 
-Per frame the unit counts the runs of zeroed samples (a run that continues from the previous chirp of the channel is not counted again) and the zeroed samples, over all channels and chirps of the frame. The counts of the last received frame are readable in ``REPAIR_BURSTS`` and ``REPAIR_ZEROED``, and the run count, saturating at 65,535, is in word 5 of the frame header.
+Per frame the unit counts the runs of zeroed samples (a run that continues from the previous chirp of the channel is counted once, in the frame where it starts) and the zeroed samples, over all channels and chirps of the frame. The counts start from zero at the first chirp of each frame and are given after its last chirp. Chirps of an aborted frame still pass the unit and update the saved state, and a frame whose last chirp never comes gives no counts. A frame with ``repair_en`` at 0 counts zero. The counts of the last received frame are readable in ``REPAIR_BURSTS`` and ``REPAIR_ZEROED``, and the run count, saturating at 65,535, is in word 5 of the frame header.
 
 FFT
 ~~~
@@ -394,7 +394,7 @@ The estimate is ``S = SL + SR`` in CA mode, ``S = 2 * max(SL, SR)`` in GO mode a
 
 The range test (``cfar_range_en``) is ordered-statistic over the same Doppler bin. The leading side is the ``cfar_tr`` cells ``P[r - cfar_gr - i][d]`` and the trailing side the ``cfar_tr`` cells ``P[r + cfar_gr + i][d]``, ``i = 1..cfar_tr``. A side is used only when all its rows lie in ``0..N-1``. With both sides used the training set has ``2 * cfar_tr`` cells and the rank is ``k = cfar_os_k``. Near a range edge one side is dropped, the set is the other side's ``cfar_tr`` cells and the rank is ``(cfar_os_k + 1) >> 1``. The profile check guarantees that at least one side is always used. ``X`` is the ``k``-th smallest value of the set (``k = 1`` is the minimum, equal values each take a rank), the threshold is ``TR = (cfar_alpha_r * X) >> 8`` and the test passes when ``p > TR``.
 
-The local-peak test (``cfar_peak_en``) compares ``p`` with the eight neighbours ``P[r + a][(d + b) mod L]``, ``a`` and ``b`` in -1, 0, 1 and not both 0. A neighbour row outside ``0..N-1`` is ignored. A neighbour comes earlier when its row is smaller, or its row is ``r`` and its Doppler index (after the wrap) is smaller than ``d``. The test passes when ``p`` is greater than every earlier neighbour and not less than every later one, so exactly one cell of a plateau passes.
+The local-peak test (``cfar_peak_en``) compares ``p`` with the eight neighbours ``P[r + a][(d + b) mod L]``, ``a`` and ``b`` in -1, 0, 1 and not both 0. A neighbour row outside ``0..N-1`` is ignored. A neighbour comes earlier when its row is smaller, or its row is ``r`` and its Doppler index (after the wrap) is smaller than ``d``. The test passes when ``p`` is greater than every earlier neighbour and not less than every later one, so of two equal neighbouring cells only the earlier one can pass.
 
 The noise estimate carried by a detection is ``min(TD, 2^32 - 1)`` with only the Doppler test enabled, ``min(TR, 2^32 - 1)`` with only the range test, ``min(max(TD, TR), 2^32 - 1)`` with both, and 0 with neither. The local-peak test does not change it. The caps set no flag.
 
