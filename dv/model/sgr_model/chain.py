@@ -24,7 +24,7 @@ class FrameResult:
     power: np.ndarray = None  # (range, Doppler bin)
     detected: np.ndarray = None
     noise: np.ndarray = None
-    threshold: np.ndarray = None
+    cfar: object = None  # CfarResult with every test's thresholds
     detections: list = field(default_factory=list)
     dropped: int = 0
     angles: list = field(default_factory=list)
@@ -95,7 +95,7 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     result.power = stages.power_map(d_re, d_im, profile.power_shift)
 
     # CFAR and detection list
-    result.detected, result.noise, result.threshold = stages.cfar(result.power, profile)
+    result.detected, result.noise, result.cfar = stages.cfar(result.power, profile)
     result.detections, result.dropped = stages.detection_list(result.detected, result.power, result.noise,
                                                               build.list_depth)
     if result.dropped:

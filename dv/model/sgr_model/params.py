@@ -131,7 +131,8 @@ class Profile:
                 and self.cfar_td >= 1 and self.cfar_gd <= 4 and self.cfar_td <= 16
                 and self.cfar_gr <= 4 and self.cfar_tr <= 16
                 and 2 * (self.cfar_gr + self.cfar_tr) + 1 <= n
-                and self.cfar_mode != 3)
+                and self.cfar_mode != 3
+                and (not self.cfar_range_en or (self.cfar_tr >= 1 and 1 <= self.cfar_os_k <= 2 * self.cfar_tr)))
 
     def copy(self, **changes):
         values = {f.name: getattr(self, f.name) for f in fields(self)}

@@ -158,30 +158,127 @@ def check_cube_layout():
     expect(list(back[0]) == [-1, 2] and list(back[1]) == [3, -32768], "unpack")
 
 
+def _brute_cfar_cell(power, r, d, profile):
+    """One cell by the text of the rule, with Python ints and a full sort."""
+    rows, loops = len(power), len(power[0])
+    p = power[r][d]
+    passed = True
+    estimates = []
+    if profile.cfar_doppler_en:
+        left = [power[r][(d - profile.cfar_gd - i) % loops] for i in range(1, profile.cfar_td + 1)]
+        right = [power[r][(d + profile.cfar_gd + i) % loops] for i in range(1, profile.cfar_td + 1)]
+        s = {0: sum(left) + sum(right), 1: 2 * max(sum(left), sum(right)),
+             2: 2 * min(sum(left), sum(right))}[profile.cfar_mode]
+        td = profile.cfar_alpha_d * s // 256
+        passed = passed and p > td
+        estimates.append(td)
+    if profile.cfar_range_en:
+        lead = [r - profile.cfar_gr - i for i in range(1, profile.cfar_tr + 1)]
+        trail = [r + profile.cfar_gr + i for i in range(1, profile.cfar_tr + 1)]
+        sides = [side for side in (lead, trail) if all(0 <= row < rows for row in side)]
+        cells = sorted(power[row][d] for side in sides for row in side)
+        k = profile.cfar_os_k if len(sides) == 2 else (profile.cfar_os_k + 1) // 2
+        tr = profile.cfar_alpha_r * cells[k - 1] // 256
+        passed = passed and p > tr
+        estimates.append(tr)
+    if profile.cfar_peak_en:
+        for a in (-1, 0, 1):
+            for b in (-1, 0, 1):
+                row, col = r + a, (d + b) % loops
+                if (a, b) == (0, 0) or not 0 <= row < rows:
+                    continue
+                earlier = (row, col) < (r, d)
+                passed = passed and (p > power[row][col] if earlier else p >= power[row][col])
+    noise = min(max(estimates), (1 << 32) - 1) if estimates else 0
+    return passed, noise
+
+
+def _brute_cfar(power, profile):
+    rows = power.tolist()
+    cells = [[_brute_cfar_cell(rows, r, d, profile) for d in range(power.shape[1])] for r in range(power.shape[0])]
+    return (np.array([[c[0] for c in row] for row in cells]), np.array([[c[1] for c in row] for row in cells]))
+
+
+def _cfar_profiles(rng, count):
+    """Random valid profiles over every mode and enable combination."""
+    for index in range(count):
+        enables = index % 8
+        n_log2 = 7 if index % 3 else 8
+        tr = int(rng.integers(1, 17))
+        yield Profile(n_log2=n_log2, l_log2=5, cfar_doppler_en=enables & 1, cfar_range_en=(enables >> 1) & 1,
+                      cfar_peak_en=(enables >> 2) & 1, cfar_mode=(index // 8) % 3,
+                      cfar_gd=int(rng.integers(0, 5)), cfar_td=int(rng.integers(1, 12)),
+                      cfar_gr=int(rng.integers(0, 5)), cfar_tr=tr, cfar_os_k=int(rng.integers(1, 2 * tr + 1)),
+                      cfar_alpha_d=int(rng.integers(0, 1 << 10)), cfar_alpha_r=int(rng.integers(0, 1 << 12)))
+
+
 def check_cfar():
     rng = np.random.default_rng(31)
-    power = rng.integers(0, 1 << 20, (6, 32))
-    power[2, 5] = 1 << 30
-    profile = Profile(l_log2=5, cfar_gd=2, cfar_td=3, cfar_alpha_d=300)
-    detected, noise, threshold = stages.cfar(power, profile)
-    for r in range(6):
-        for d in range(32):
-            left = sum(int(power[r, (d - 2 - i) % 32]) for i in range(1, 4))
-            right = sum(int(power[r, (d + 2 + i) % 32]) for i in range(1, 4))
-            t = (300 * (left + right)) >> 8
-            expect(threshold[r, d] == t and detected[r, d] == (power[r, d] > t), f"CFAR cell {r} {d}")
-    expect(detected[2, 5], "strong cell detected")
-    detected = stages.cfar(power, profile.copy(cfar_alpha_d=40))[0]
-    expect(detected.sum() > 10, "low threshold passes many cells")
+
+    # every mode and enable combination against the brute-force rule
+    for index, profile in enumerate(_cfar_profiles(rng, 24)):
+        expect(profile.is_valid(Build()), f"profile {index} not valid")
+        power = rng.integers(0, 1 << int(rng.integers(2, 33)), (profile.n, profile.loops))
+        if index % 4 == 0:
+            power = rng.integers(0, 3, (profile.n, profile.loops))  # many ties
+        if index % 5 == 0:
+            power[:, :3] = (1 << 32) - 1
+        detected, noise, _ = stages.cfar(power, profile)
+        want_detected, want_noise = _brute_cfar(power, profile)
+        bad = np.argwhere((detected != want_detected) | (noise != want_noise))
+        expect(len(bad) == 0, f"CFAR profile {index} {profile.cfar_doppler_en}{profile.cfar_range_en}"
+               f"{profile.cfar_peak_en} mode {profile.cfar_mode}: cell {bad[:1].tolist()} differs")
+
+    # no test enabled: every cell, noise 0
+    power = rng.integers(0, 1 << 20, (128, 32))
+    detected, noise, _ = stages.cfar(power, Profile(n_log2=7, l_log2=5, cfar_doppler_en=0))
+    expect(detected.all() and not noise.any(), "CFAR disabled passes every cell")
+
+    # GO and SO against CA on one edge: a step in the row
+    profile = Profile(n_log2=7, l_log2=5, cfar_gd=0, cfar_td=2, cfar_alpha_d=256)
+    row = np.zeros((128, 32), dtype=np.int64)
+    row[:, 16:] = 100
+    thresholds = [stages.cfar(row, profile.copy(cfar_mode=mode))[2].doppler_threshold[0, 15] for mode in (0, 1, 2)]
+    expect(thresholds == [200, 400, 0], f"CA, GO, SO thresholds at a step {thresholds}")
+
+    # range edge: one side, rank halved rounding up
+    profile = Profile(n_log2=7, l_log2=5, cfar_doppler_en=0, cfar_range_en=1, cfar_gr=1, cfar_tr=3, cfar_os_k=5,
+                      cfar_alpha_r=256)
+    power = np.zeros((128, 32), dtype=np.int64)
+    power[:, 0] = np.arange(128) * 10
+    x = stages.cfar(power, profile)[2].order_statistic[:, 0]
+    want = {0: 40, 3: 70, 4: 70, 5: 80, 123: 1260, 124: 1220, 127: 1250}
+    expect(all(x[r] == value for r, value in want.items()), f"edge ranks {[int(x[r]) for r in want]}")
+
+    # plateaus: one cell each, except a plateau across the Doppler wrap, where the
+    # rule as written passes the first cell on each side of the wrap
+    profile = Profile(n_log2=7, l_log2=5, cfar_doppler_en=0, cfar_peak_en=1)
+    power = np.zeros((128, 32), dtype=np.int64)
+    power[10:12, 30:32] = 50
+    power[10:12, 0:2] = 50
+    power[0, 5] = power[0, 6] = 9
+    power[127, 7] = power[126, 7] = 9
+    cells = [tuple(int(i) for i in c) for c in np.argwhere(stages.cfar(power, profile)[0] & (power > 0))]
+    expect(cells == [(0, 5), (10, 0), (10, 30), (126, 7)], f"plateau cells {cells}")
+
+    # profile check of the range test
+    base = Profile(cfar_range_en=1, cfar_tr=4, cfar_os_k=8)
+    expect(base.is_valid(Build()), "os_k = 2 tr is valid")
+    expect(not base.copy(cfar_os_k=9).is_valid(Build()) and not base.copy(cfar_os_k=0).is_valid(Build()), "os_k")
+    expect(not base.copy(cfar_tr=0, cfar_os_k=0).is_valid(Build()), "tr 0 with the range test")
+    expect(base.copy(cfar_range_en=0, cfar_tr=0, cfar_os_k=0).is_valid(Build()), "range test off")
+
+    # caps, list order and dropped count
+    huge = np.full((128, 32), (1 << 32) - 1)
+    both = Profile(n_log2=7, l_log2=5, cfar_range_en=1, cfar_tr=2, cfar_os_k=1, cfar_alpha_d=65535,
+                   cfar_alpha_r=65535)
+    expect(stages.cfar(huge, both)[1].max() == (1 << 32) - 1, "noise saturates at 32 bits")
+    power = rng.integers(0, 1 << 20, (128, 32))
+    profile = Profile(n_log2=7, l_log2=5, cfar_gd=1, cfar_td=3, cfar_alpha_d=40)
+    detected, noise, _ = stages.cfar(power, profile)
     kept, dropped = stages.detection_list(detected, power, noise, 3)
     rows = [(det.range_bin, det.doppler_bin) for det in kept]
     expect(rows == sorted(rows) and dropped == int(detected.sum()) - 3, "list order and dropped count")
-    off = profile.copy(cfar_doppler_en=0)
-    detected, noise, _ = stages.cfar(power, off)
-    expect(detected.all() and not noise.any(), "CFAR disabled passes every cell")
-    huge = np.full((1, 32), (1 << 32) - 1)
-    noise = stages.cfar(huge, profile.copy(cfar_alpha_d=65535))[1]
-    expect(noise.max() == (1 << 32) - 1, "noise saturates at 32 bits")
 
 
 def _brute_maxima(q):

@@ -9,6 +9,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .cfar import cfar as cfar_tests
 from .fft import fft_natural
 from .fixed import U32_MAX, cmul, round, sat16
 
@@ -154,28 +155,9 @@ def pack_power(power):
 # CFAR
 
 def cfar(power, profile):
-    """Doppler CA-CFAR with wrap. Returns (detected, noise, threshold) per cell.
-
-    Only the Doppler test is modelled. The range test and the local-peak test
-    are ignored, as their enables have no effect in this release.
-    """
-    power = np.asarray(power, dtype=np.int64)
-    if not profile.cfar_doppler_en:
-        zeros = np.zeros_like(power)
-        return np.ones(power.shape, dtype=bool), zeros, zeros
-    if profile.cfar_mode != 0:
-        raise NotImplementedError("only CA mode is specified")
-
-    gd, td = profile.cfar_gd, profile.cfar_td
-    left = np.zeros_like(power)
-    right = np.zeros_like(power)
-    for i in range(1, td + 1):
-        left += np.roll(power, gd + i, axis=1)
-        right += np.roll(power, -(gd + i), axis=1)
-    threshold = (profile.cfar_alpha_d * (left + right)) >> 8
-    detected = power > threshold
-    noise = np.minimum(threshold, U32_MAX)
-    return detected, noise, threshold
+    """Every enabled CFAR test. Returns (detected, noise, CfarResult) per cell."""
+    result = cfar_tests(power, profile)
+    return result.detected, result.noise, result
 
 
 # DETECTION LIST
