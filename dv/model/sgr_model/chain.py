@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import stages
+from .repair import RepairState, repair_frame
 from .params import Build, Profile
 
 
@@ -32,6 +33,9 @@ class FrameResult:
     header: list = None
     errors: int = 0
     range_overflow: np.ndarray = None  # per chirp
+    slot: int = 0
+    repair: object = None  # FrameRepair: gains, zeroed samples and counts
+    tdm_overflow: bool = False
 
     def range_cube_bytes(self):
         return stages.pack_samples(*self.range_cube)
@@ -48,7 +52,7 @@ class FrameResult:
 
 
 def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=0, ingress_errors=0,
-              extra_errors=0, adc_sat=None, keep_spectra=False):
+              extra_errors=0, adc_sat=None, keep_spectra=False, slot=0, repair_state=None):
     """Run one frame of ADC samples through the bit-true chain.
 
     samples_re, samples_im: (L * NUM_TX, NUM_RX, N) ints, chirp c of loop
@@ -57,7 +61,9 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     flag word from framing (chirp_short, chirp_long, slot_error,
     excess_chirps). extra_errors: flags the model cannot know (axi_error,
     ecc_double). adc_sat: per-channel saturation counts from ingress, counted
-    from the samples when None.
+    from the samples when None. slot: cube slot of the frame, for the header.
+    repair_state: RepairState saved from the previous chirps of the channels,
+    updated in place (a fresh state, as after reset, when None).
     """
     build = build or tables.build
     samples_re = np.asarray(samples_re, dtype=np.int64)
@@ -74,10 +80,17 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     if adc_total:
         errors |= stages.error_mask("adc_saturation")
 
-    # DC removal, window and range FFT
+    # DC removal, interference repair, window and range FFT
     window = tables.range_window[profile.rwin_bank]
-    z_re, z_im, dc_re, dc_im, dc_overflow = stages.dc_window(samples_re, samples_im, profile.n_log2, window)
+    y_re, y_im, dc_re, dc_im, dc_clip = stages.dc_remove(samples_re, samples_im, profile.n_log2)
+    if repair_state is None:
+        repair_state = RepairState(build.num_rx)
+    result.repair = repair_frame(y_re, y_im, profile, repair_state)
+    gain = result.repair.gain if profile.repair_en else None
+    z_re, z_im, window_clip = stages.repair_window(y_re, y_im, gain, window)
+    dc_overflow = np.any(dc_clip | window_clip, axis=-1)
     result.dc = (dc_re, dc_im)
+    result.slot = slot
     result.windowed = (z_re, z_im)
     b_re, b_im, fft_overflow = stages.range_fft(z_re, z_im, profile.n_log2, profile.range_scale)
     result.range_bins = (b_re, b_im)
@@ -89,8 +102,9 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     # Doppler and power
     d_re, d_im, doppler_overflow = stages.doppler(*result.range_cube, profile.l_log2, profile.doppler_scale,
                                                   tables.doppler_window[profile.dwin_bank])
+    d_re, d_im, result.tdm_overflow = stages.tdm_correct(d_re, d_im, profile, build.num_tx, build.num_rx)
     result.doppler_cube = (d_re, d_im)
-    if doppler_overflow:
+    if doppler_overflow or result.tdm_overflow:
         errors |= stages.error_mask("doppler_overflow")
     result.power = stages.power_map(d_re, d_im, profile.power_shift)
 
@@ -115,7 +129,7 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     result.records = stages.records(result.detections, result.angles)
     result.errors = errors
     result.header = stages.header(frame_number, len(result.records), len(result.detections), result.dropped,
-                                  errors, profile, adc_total)
+                                  errors, profile, adc_total, slot, result.repair.runs)
     return result
 
 
@@ -130,14 +144,18 @@ class RecordingResult:
 
 
 def run_recording(beats, tables, profile=None, build=None, sequencer=None, ring_size=None, ring_pointer=0,
-                  extra_errors=None, overflow_aborts=(), keep_spectra=False):
+                  extra_errors=None, overflow_aborts=(), keep_spectra=False, slots=None):
     """Frame a recording of stream beats and run every complete frame.
 
     sequencer answers frame requests (ingress.all_granted(profile) by
     default). extra_errors maps frame number to flags the model cannot
     know (axi_error, ecc_double). overflow_aborts lists frame requests that
     a chirp buffer overflow aborted. With ring_size, frames are placed in a
-    Ring starting at ring_pointer.
+    Ring starting at ring_pointer. slots maps frame number to cube slot;
+    without it, granted frames take slots 0 and 1 in turn, as back-to-back
+    frames do. Repair state carries from one complete frame to the next. The
+    chirps of an aborted frame that reached the repair unit are not modelled,
+    so a recording with aborts and repair on needs its own state handling.
     """
     from .ingress import all_granted, frame_ingress
 
@@ -147,9 +165,12 @@ def run_recording(beats, tables, profile=None, build=None, sequencer=None, ring_
     out = RecordingResult(framed, [])
     if ring_size:
         out.ring = stages.Ring(ring_size, ring_pointer)
+    turn = {f.number: index % 2 for index, f in enumerate(f for f in framed.frames if f.granted)}
+    state = RepairState(build.num_rx)
     for frame in framed.complete():
+        slot = (slots or turn).get(frame.number, 0)
         result = run_frame(frame.re, frame.im, frame.profile, tables, build, frame.number, frame.errors,
-                           (extra_errors or {}).get(frame.number, 0), frame.adc_sat, keep_spectra)
+                           (extra_errors or {}).get(frame.number, 0), frame.adc_sat, keep_spectra, slot, state)
         out.frames.append(result)
         if out.ring is not None:
             out.pieces.append(out.ring.place(result.frame_bytes()))

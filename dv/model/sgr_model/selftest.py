@@ -380,6 +380,187 @@ def check_ring():
     expect(ring.pointer == 0, "exact end toggles the wrap bit back")
 
 
+# INTERFERENCE REPAIR
+
+def _brute_repair(chirps, profiles):
+    """One channel through a list of chirps [(I list, Q list)], by the text of the rules.
+
+    Positions are counted over the whole stream, and the stream restarts
+    after a chirp with repair off. Returns (gains per chirp, runs, zeroed).
+    """
+    gains = []
+    runs = zeroed_total = 0
+    state = None
+    zeros = []  # stream positions of zeroed samples since the last restart
+    position = 0
+    for (i_list, q_list), profile in zip(chirps, profiles):
+        n = len(i_list)
+        if not profile.repair_en:
+            gains.append([32768] * n)
+            state, zeros = None, []
+            position += n
+            continue
+        mags = [max(abs(i), abs(q)) + min(abs(i), abs(q)) // 2 for i, q in zip(i_list, q_list)]
+        if state is None:
+            state = ["NORMAL", profile.repair_thresh * mags[0], 0]
+        start = position
+        for m in mags:
+            mode, envelope, b = state
+            t = profile.repair_thresh * m
+            if mode == "TRACK":
+                state = ["TRACK" if 16 * m > envelope else "NORMAL", (15 * envelope + t) // 16, 0]
+            elif 16 * m > envelope and b < profile.repair_max_burst:
+                if b == 0:
+                    runs += 1
+                zeros.append(position)
+                state = ["BURST", envelope, b + 1]
+            elif 16 * m > envelope:
+                state = ["TRACK", (15 * envelope + t) // 16, 0]
+            else:
+                state = ["NORMAL", (15 * envelope + t) // 16, 0]
+            position += 1
+        k = profile.repair_taper
+        chirp_gains = []
+        for p in range(start, position):
+            if p in zeros:
+                chirp_gains.append(0)
+                zeroed_total += 1
+                continue
+            gain = 32768
+            earlier = [z for z in zeros if z < p]
+            later = [z for z in zeros if p < z < position]
+            for j in ([p - max(earlier)] if earlier else []) + ([min(later) - p] if later else []):
+                if 1 <= j <= k:
+                    gain = min(gain, math.floor(16384 * (1 - math.cos(math.pi * j / (k + 1))) + 0.5))
+            chirp_gains.append(gain)
+        gains.append(chirp_gains)
+    return gains, runs, zeroed_total
+
+
+def _repair_stream(state, chirps_re, chirps_im, profiles):
+    """Run chirps (chirp, channel, sample) through a RepairState. Returns (gains, runs, zeroed)."""
+    gains, runs, zeroed = [], 0, 0
+    for c, profile in enumerate(profiles):
+        out = state.chirp(chirps_re[c], chirps_im[c], profile)
+        gains.append(out.gain)
+        runs += out.runs
+        zeroed += out.zeroed_count
+    return np.array(gains), runs, zeroed
+
+
+def _bursty(rng, chirps, channels, n, level=300, bursts=3):
+    re = rng.integers(-level, level + 1, (chirps, channels, n))
+    im = rng.integers(-level, level + 1, (chirps, channels, n))
+    for c in range(chirps):
+        for x in range(channels):
+            for _ in range(int(rng.integers(0, bursts + 1))):
+                at, length = int(rng.integers(0, n)), int(rng.integers(1, 40))
+                re[c, x, at:at + length] = rng.integers(-32768, 32768, len(re[c, x, at:at + length]))
+                im[c, x, at:at + length] = rng.integers(-32768, 32768, len(re[c, x, at:at + length]))
+    return re, im
+
+
+def check_repair_random():
+    from .repair import RepairState
+
+    rng = np.random.default_rng(61)
+    for trial in range(12):
+        chirps, channels, n = 5, 3, 128
+        re, im = _bursty(rng, chirps, channels, n)
+        base = Profile(repair_en=1, repair_thresh=int(rng.integers(0, 256)),
+                       repair_taper=int((0, 1, 17, 32, 5)[trial % 5]), repair_max_burst=int(rng.integers(0, 60)))
+        profiles = [base] * chirps
+        if trial % 3 == 1:
+            profiles = [base, base, base.copy(repair_en=0), base, base]
+        if trial % 4 == 2:
+            profiles = [base.copy(repair_taper=int(rng.integers(0, 33))) for _ in range(chirps)]
+        gains, runs, zeroed = _repair_stream(RepairState(channels), re, im, profiles)
+        want_runs = want_zeroed = 0
+        for x in range(channels):
+            want, r, z = _brute_repair([(re[c, x].tolist(), im[c, x].tolist()) for c in range(chirps)], profiles)
+            want_runs += r
+            want_zeroed += z
+            bad = np.argwhere(gains[:, x, :] != np.array(want))
+            expect(len(bad) == 0, f"repair trial {trial} channel {x}: gain at (chirp, sample) {bad[:1].tolist()}")
+        expect((runs, zeroed) == (want_runs, want_zeroed), f"repair trial {trial} counts {runs, zeroed} "
+               f"want {want_runs, want_zeroed}")
+
+
+def check_repair_cases():
+    from .repair import TAPER, RepairState, magnitude, taper_gain
+
+    # taper table and magnitude edges
+    expect(int(np.count_nonzero(TAPER)) == 528, "528 taper pairs")
+    expect(taper_gain(1, 1) == 16384 and taper_gain(32, 32) == 32694 and taper_gain(32, 1) == 74,
+           f"taper ends {taper_gain(32, 32)} {taper_gain(32, 1)}")
+    expect(all(abs(taper_gain(k, j) + taper_gain(k, k + 1 - j) - 32768) <= 1 for k in range(1, 33)
+               for j in range(1, k + 1)), "taper symmetric about half gain")
+    expect(int(magnitude(-32768, -32768)) == 49152 and int(magnitude(3, -2)) == 4, "magnitude")
+
+    n = 64
+    quiet = np.full((1, n), 100, dtype=np.int64)
+    profile = Profile(repair_en=1, repair_thresh=48, repair_taper=4, repair_max_burst=20)
+
+    # burst straddling a chirp boundary: one run, no taper at the join, trailing taper after it
+    state = RepairState(1)
+    first = quiet.copy()
+    first[0, n - 5:] = 20000
+    second = quiet.copy()
+    second[0, :5] = 20000
+    out0 = state.chirp(first, first * 0, profile)
+    out1 = state.chirp(second, second * 0, profile)
+    expect(list(out0.gain[0, n - 9:]) == [taper_gain(4, j) for j in (4, 3, 2, 1)] + [0] * 5, "leading taper")
+    expect(list(out1.gain[0, :10]) == [0] * 5 + [taper_gain(4, j) for j in (1, 2, 3, 4)] + [32768],
+           f"straddling burst {out1.gain[0, :10]}")
+    expect(out0.runs + out1.runs == 1 and out0.zeroed_count + out1.zeroed_count == 10, "straddling counts")
+
+    # a run ending on the last sample puts its trailing taper into the next chirp
+    state = RepairState(1)
+    state.chirp(first, first * 0, profile)
+    out = state.chirp(quiet, quiet * 0, profile)
+    expect(list(out.gain[0, :5]) == [taper_gain(4, j) for j in (1, 2, 3, 4)] + [32768], "trailing taper carried")
+
+    # burst longer than repair_max_burst, and a strong target that appears suddenly
+    state = RepairState(1)
+    settle = np.full((1, 256), 1000, dtype=np.int64)
+    state.chirp(settle, settle * 0, profile)
+    target = np.full((3, 1, 256), 10000, dtype=np.int64)
+    counts = [state.chirp(target[c], target[c] * 0, profile).zeroed_count for c in range(3)]
+    expect(counts == [20, 0, 0], f"strong target zeroed {counts} samples, at most repair_max_burst")
+    none = RepairState(1).chirp(first, first * 0, profile.copy(repair_max_burst=0))
+    expect(none.zeroed_count == 0 and (none.gain == 32768).all(), "repair_max_burst 0 zeroes nothing")
+
+    # overlapping tapers take the smaller gain
+    two = quiet.copy()
+    two[0, 20] = two[0, 26] = 20000
+    gain = RepairState(1).chirp(two, two * 0, profile).gain[0]
+    expect(list(gain[20:27]) == [0, taper_gain(4, 1), taper_gain(4, 2), taper_gain(4, 3), taper_gain(4, 2),
+                                 taper_gain(4, 1), 0], f"overlapping tapers {gain[20:27]}")
+
+    # taper lengths 0, 1, 17 and 32
+    for k in (0, 1, 17, 32):
+        gain = RepairState(1).chirp(two * 0 + quiet, quiet * 0, profile.copy(repair_taper=k)).gain[0]
+        one = quiet.copy()
+        one[0, 40] = 20000
+        gain = RepairState(1).chirp(one, one * 0, profile.copy(repair_taper=k)).gain[0]
+        want = [32768] * n
+        want[40] = 0
+        for j in range(1, k + 1):
+            for at in (40 - j, 40 + j):
+                if 0 <= at < n:
+                    want[at] = min(want[at], taper_gain(k, j))
+        expect(list(gain) == want, f"taper length {k}")
+
+    # repair off, then on: the envelope is seeded from sample 0 of the chirp
+    state = RepairState(1)
+    state.chirp(first, first * 0, profile)
+    off = state.chirp(first, first * 0, profile.copy(repair_en=0))
+    expect((off.gain == 32768).all() and off.runs == 0 and not state.valid[0], "repair off")
+    loud = quiet * 200
+    seeded = state.chirp(loud, loud * 0, profile)
+    expect(seeded.zeroed_count == 0 and state.envelope[0] == 48 * 20000, "seeded from its own sample 0")
+
+
 # INGRESS
 
 def check_ingress():
@@ -521,6 +702,8 @@ def run_all(quick=False):
         ("DC removal and window", check_dc_window),
         ("cube layout", check_cube_layout),
         ("CFAR and list", check_cfar),
+        ("interference repair against the rule text", check_repair_random),
+        ("interference repair cases", check_repair_cases),
         ("angle peaks", check_peaks),
         ("angle grid", check_angle),
         ("lg and records", check_lg_and_records),

@@ -10,7 +10,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .cfar import cfar as cfar_tests
-from .fft import fft_natural
+from .fft import TWIDDLE_IM, TWIDDLE_RE, TWIDDLE_SIZE, fft_natural
 from .fixed import U32_MAX, cmul, round, sat16
 
 # ERROR FLAGS
@@ -61,26 +61,42 @@ def adc_saturation(re, im):
 
 # DC REMOVAL AND WINDOW
 
-def dc_window(re, im, n_log2, window):
-    """DC removal and range window over the last axis.
+def dc_remove(re, im, n_log2):
+    """DC removal over the last axis. Returns (y_re, y_im, dc_re, dc_im, clipped per sample)."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    dc_re = round(re.sum(axis=-1), n_log2)
+    dc_im = round(im.sum(axis=-1), n_log2)
+    y_re, c0 = sat16(re - dc_re[..., None])
+    y_im, c1 = sat16(im - dc_im[..., None])
+    return y_re, y_im, dc_re, dc_im, c0 | c1
+
+
+def repair_window(y_re, y_im, gain, window):
+    """Repair gain then range window over the last axis. Returns (z_re, z_im, clipped per sample).
+
+    gain is None where nothing is repaired (every gain 32768).
+    """
+    n = np.shape(y_re)[-1]
+    w = np.asarray(window, dtype=np.int64)[:n]
+    if gain is not None:
+        y_re = round(y_re * gain, 15)
+        y_im = round(y_im * gain, 15)
+    z_re, c0 = sat16(round(y_re * w, 15))
+    z_im, c1 = sat16(round(y_im * w, 15))
+    return z_re, z_im, c0 | c1
+
+
+def dc_window(re, im, n_log2, window, gain=None):
+    """DC removal, repair gain and range window over the last axis.
 
     window holds at least 2**n_log2 unsigned coefficients. Returns
     (z_re, z_im, dc_re, dc_im, overflow) with the DC values per row and
     overflow per row.
     """
-    n = 1 << n_log2
-    re = np.asarray(re, dtype=np.int64)
-    im = np.asarray(im, dtype=np.int64)
-    w = np.asarray(window, dtype=np.int64)[:n]
-    dc_re = round(re.sum(axis=-1), n_log2)
-    dc_im = round(im.sum(axis=-1), n_log2)
-
-    y_re, c0 = sat16(re - dc_re[..., None])
-    y_im, c1 = sat16(im - dc_im[..., None])
-    z_re, c2 = sat16(round(y_re * w, 15))
-    z_im, c3 = sat16(round(y_im * w, 15))
-    overflow = np.any(c0 | c1 | c2 | c3, axis=-1)
-    return z_re, z_im, dc_re, dc_im, overflow
+    y_re, y_im, dc_re, dc_im, c0 = dc_remove(re, im, n_log2)
+    z_re, z_im, c1 = repair_window(y_re, y_im, gain, window)
+    return z_re, z_im, dc_re, dc_im, np.any(c0 | c1, axis=-1)
 
 
 # RANGE FFT AND CUBE
@@ -139,6 +155,25 @@ def doppler(cube_re, cube_im, l_log2, doppler_scale, window):
     out_re, out_im, c2 = fft_natural(u_re, u_im, l_log2, doppler_scale)
     overflow = bool(np.any(c0 | c1) or np.any(c2))
     return np.moveaxis(out_re, -1, 1), np.moveaxis(out_im, -1, 1), overflow
+
+
+def tdm_indices(l_log2, num_tx, num_rx, tdm_step):
+    """Twiddle table index t per (Doppler bin, virtual channel) of the TDM-MIMO correction."""
+    loops = 1 << l_log2
+    d = np.arange(loops)
+    signed = np.where(d < loops // 2, d, d - loops)[:, None]
+    slot = (np.arange(num_tx * num_rx) // num_rx)[None, :]
+    phase = (int(tdm_step) * slot * signed) % (1 << 16)
+    return ((phase + 32) >> 6) % TWIDDLE_SIZE
+
+
+def tdm_correct(dop_re, dop_im, profile, num_tx, num_rx):
+    """TDM-MIMO phase correction of a (range, Doppler bin, vch) cube. Returns (re, im, overflow)."""
+    if not profile.tdm_en:
+        return dop_re, dop_im, False
+    t = tdm_indices(profile.l_log2, num_tx, num_rx, profile.tdm_step)[None, :, :]
+    re, im, clipped = cmul(dop_re, dop_im, TWIDDLE_RE[t], TWIDDLE_IM[t], 14)
+    return re, im, bool(np.any(clipped))
 
 
 def power_map(dop_re, dop_im, power_shift):
@@ -334,10 +369,12 @@ def records(detections, angles):
     return out
 
 
-def header(frame_number, record_count, kept, dropped, errors, profile, adc_total):
+def header(frame_number, record_count, kept, dropped, errors, profile, adc_total, slot=0, repair_runs=0):
     """Frame header as eight 32-bit words."""
-    return [frame_number & 0xFFFF, record_count, kept, dropped, errors & 0x7FF,
-            (profile.n_log2 & 0xF) | (profile.l_log2 & 0xF) << 4, min(adc_total, U32_MAX), HEADER_MAGIC]
+    word5 = ((profile.n_log2 & 0xF) | (profile.l_log2 & 0xF) << 4 | (slot & 1) << 8
+             | min(repair_runs, 0xFFFF) << 16)
+    return [frame_number & 0xFFFF, record_count, kept, dropped, errors & 0x7FF, word5, min(adc_total, U32_MAX),
+            HEADER_MAGIC]
 
 
 def pack_words(words):
