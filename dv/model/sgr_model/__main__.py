@@ -1,4 +1,4 @@
-"""Command line: python3 -m sgr_model {check,figures,selftest} (with dv/model on PYTHONPATH)."""
+"""Command line: python3 -m sgr_model {check,figures,repair-tdm,selftest} (with dv/model on PYTHONPATH)."""
 
 import argparse
 import sys
@@ -7,6 +7,10 @@ from . import compare, stages
 from .chain import run_recording
 from .ingress import all_granted, read_beats
 from .params import BUILDS, Profile, Tables, hann_window, read_registers
+
+# The interpolation floors to 1/256 bin and the twiddle index to 1/1024 turn,
+# so a few steps of azimuth error are expected; 1/32 bin leaves room for both.
+TDM_AZIMUTH_ERROR = 8
 
 
 def _check(args):
@@ -70,6 +74,28 @@ def _figures(args):
     return 0 if ok else 1
 
 
+def _repair_tdm(args):
+    from .reference import repair_figure, tdm_figure
+
+    failures = 0
+    repaired, unrepaired, _ = repair_figure()
+    print(f"interfering chirps, Doppler cube rms error against the clean float64 chain: "
+          f"{repaired:.1f} dB with repair on, {unrepaired:.1f} dB with repair off")
+    if not repaired < unrepaired:
+        print("TEST FAILED repair does not bring the map closer to the clean float64 chain")
+        failures += 1
+
+    want, on, off = tdm_figure()
+    print(f"moving target off boresight, azimuth in 1/256 bin: float64 {want:.1f}, model with TDM on {on} "
+          f"(error {on - want:+.1f}), with TDM off {off} (error {off - want:+.1f})")
+    if abs(on - want) > TDM_AZIMUTH_ERROR:
+        print(f"TEST FAILED azimuth with TDM on is more than {TDM_AZIMUTH_ERROR}/256 bin from float64")
+        failures += 1
+    if failures == 0:
+        print("repair and TDM figures meet their bounds")
+    return 1 if failures else 0
+
+
 def _selftest(args):
     from .selftest import run_all
 
@@ -102,6 +128,9 @@ def main(argv=None):
     figures.add_argument("--power-shift", type=int, default=4)
     figures.add_argument("--seed", type=int, default=3)
     figures.set_defaults(run=_figures)
+
+    repair_tdm = commands.add_parser("repair-tdm", help="interference repair and TDM correction against float64")
+    repair_tdm.set_defaults(run=_repair_tdm)
 
     selftest = commands.add_parser("selftest", help="self-checks of the model")
     selftest.add_argument("--quick", action="store_true", help="small sizes only")

@@ -16,6 +16,14 @@ def scipy_window(name, n):
     return scipy.signal.get_window(name, n, fftbins=True)
 
 
+def tdm_rotation(loops, num_tx, num_rx):
+    """Exact TDM-MIMO correction exp(-j 2 pi m ds / (NUM_TX L)) per (Doppler bin, virtual channel)."""
+    d = np.arange(loops)
+    signed = np.where(d < loops // 2, d, d - loops)[:, None]
+    slot = (np.arange(num_tx * num_rx) // num_rx)[None, :]
+    return np.exp(-2j * np.pi * slot * signed / (num_tx * loops))
+
+
 @dataclass
 class FloatFrame:
     range_cube: np.ndarray  # complex (range, loop, vch)
@@ -50,6 +58,8 @@ def float_chain(samples_re, samples_im, profile, tables, build=None, range_windo
     # Doppler and power
     dop = scipy.fft.fft(cube * doppler_window[None, :, None], axis=1) * _gain(profile.doppler_scale,
                                                                                profile.l_log2)
+    if profile.tdm_en:
+        dop = dop * tdm_rotation(loops, build.num_tx, build.num_rx)[None, :, :]
     power = (np.abs(dop) ** 2).sum(axis=-1) / 2.0 ** profile.power_shift
     return FloatFrame(cube, dop, power)
 
@@ -139,14 +149,16 @@ class Target:
     phase: float = 0.0
 
 
-def synth_samples(targets, profile, tables, build=None, noise=1.0, seed=1, dc=(0.0, 0.0)):
+def synth_samples(targets, profile, tables, build=None, noise=1.0, seed=1, dc=(0.0, 0.0), tdm_motion=False,
+                  bursts=()):
     """ADC samples (chirp, rx, sample) of point targets with white noise.
 
     Each target is a complex tone in range, advances its Doppler phase once
-    per loop (no TDM-MIMO motion between transmit slots) and has the grid
-    phase of the channel map cell of each virtual channel. Samples are
-    rounded and clipped to 16 bits, so an amplitude near full scale
-    saturates the ADC. Returns (re, im) int64 arrays.
+    per loop (per chirp with tdm_motion, so that the target also moves
+    between transmit slots) and has the grid phase of the channel map cell of
+    each virtual channel. bursts adds interfering chirps. Samples are rounded
+    and clipped to 16 bits, so an amplitude near full scale saturates the
+    ADC. Returns (re, im) int64 arrays.
     """
     build = build or tables.build
     n, loops = profile.n, profile.loops
@@ -162,14 +174,43 @@ def synth_samples(targets, profile, tables, build=None, noise=1.0, seed=1, dc=(0
 
     signal = np.zeros((chirps, build.num_rx, n), dtype=np.complex128)
     for t in targets:
-        phase = (t.range_bin * k / n + t.doppler_bin * (c // build.num_tx) / loops
+        loop = c / build.num_tx if tdm_motion else c // build.num_tx
+        phase = (t.range_bin * k / n + t.doppler_bin * loop / loops
                  + t.azimuth * column / 64 + t.elevation * row / 16)
         signal += t.amplitude * np.exp(2j * np.pi * phase + 1j * t.phase)
     signal += dc[0] + 1j * dc[1]
+    for burst in bursts:
+        signal += burst.samples(chirps, build.num_rx, n)
     signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
     re = np.clip(np.floor(signal.real + 0.5), -32768, 32767).astype(np.int64)
     im = np.clip(np.floor(signal.imag + 0.5), -32768, 32767).astype(np.int64)
     return re, im
+
+
+@dataclass
+class Burst:
+    """Interfering FMCW chirp crossing the receive band: a fast sweep in every channel.
+
+    It starts at sample start of chirp chirp and lasts length samples, which
+    may run on into the next chirp.
+    """
+
+    chirp: int
+    start: int
+    length: int
+    amplitude: float = 24000.0
+    sweep: float = 0.02  # frequency slope in cycles per sample squared
+
+    def samples(self, chirps, num_rx, n):
+        out = np.zeros((chirps, num_rx, n), dtype=np.complex128)
+        for i in range(self.length):
+            position = self.chirp * n + self.start + i
+            c, k = divmod(position, n)
+            if c < chirps:
+                centre = i - self.length / 2
+                out[c, :, k] = self.amplitude * np.exp(1j * np.pi * self.sweep * centre * centre
+                                                       + 0.7j * np.arange(num_rx))
+        return out
 
 
 def requirement_figures(samples_re, samples_im, profile, tables, cells=(), build=None, result=None):
@@ -185,3 +226,80 @@ def requirement_figures(samples_re, samples_im, profile, tables, cells=(), build
         result = run_frame(samples_re, samples_im, profile, tables, build)
     reference = float_chain(samples_re, samples_im, profile, tables, build)
     return result, accuracy(result, reference), targets_detected(result, cells)
+
+
+# REPAIR AND TDM AGAINST FLOAT64
+
+def float_azimuth(doppler_cube, r, d, chan_map):
+    """Azimuth of the strongest angle peak of one float cell, in 1/256 bin.
+
+    The snapshot is placed on the 16 x 64 grid by the channel map and
+    transformed, and the peak refined with the quadratic rule of the angle
+    engine, without quantization.
+    """
+    grid = np.zeros((16, 64), dtype=np.complex128)
+    for v, entry in enumerate(chan_map):
+        if int(entry) & 0x8000:
+            grid[(int(entry) >> 8) & 0xF, int(entry) & 0x3F] = doppler_cube[r, d, v]
+    q = np.abs(np.fft.fft2(grid)) ** 2
+    ke, ka = np.unravel_index(np.argmax(q), q.shape)
+    a, b, c = q[ke, (ka - 1) % 64], q[ke, ka], q[ke, (ka + 1) % 64]
+    offset = 0.0 if 2 * b - a - c == 0 else 128.0 * (c - a) / (2 * b - a - c)
+    return (ka if ka < 32 else ka - 64) * 256 + offset
+
+
+def repair_figure(seed=7):
+    """Doppler cube error against the clean float64 chain, with and without repair, on a scene
+    with interfering chirps. Returns (error with repair on, error with it off) in dB below the
+    strongest cell."""
+    from .chain import run_frame
+    from .params import Build, Profile, Tables, hann_window
+
+    build = Build(num_rx=4, range_max=256)
+    profile = Profile(n_log2=8, l_log2=5, range_scale=0xFF, doppler_scale=0x1F, power_shift=0, cfar_gd=1,
+                      cfar_td=4, cfar_alpha_d=800, repair_en=1, repair_thresh=48, repair_taper=8,
+                      repair_max_burst=96)
+    tables = Tables(build=build)
+    tables.set_range_window(0, hann_window(profile.n))
+    tables.set_doppler_window(0, hann_window(profile.loops))
+    targets = [Target(40.3, 5.2, 3.0, 0.0, 3000.0), Target(150.6, -9.4, -6.0, 0.0, 600.0)]
+    bursts = [Burst(37, 60, 50), Burst(120, 230, 60), Burst(250, 10, 40, 30000.0), Burst(301, 100, 30)]
+    clean = synth_samples(targets, profile, tables, build, noise=2.0, seed=seed)
+    dirty = synth_samples(targets, profile, tables, build, noise=2.0, seed=seed, bursts=bursts)
+    reference = float_chain(*clean, profile, tables, build)
+    errors = []
+    for enable in (1, 0):
+        result = run_frame(*dirty, profile.copy(repair_en=enable), tables, build)
+        errors.append(accuracy(result, reference).cube_error_db)
+    return errors[0], errors[1], result
+
+
+def tdm_figure(seed=8):
+    """Azimuth of a moving target off boresight against the float64 chain's angle.
+
+    Returns (float64 azimuth, model azimuth with TDM on, model azimuth with
+    TDM off), all in 1/256 bin.
+    """
+    from .chain import run_frame
+    from .params import Build, Profile, Tables, hann_window
+
+    build = Build()
+    profile = Profile(n_log2=7, l_log2=6, range_scale=0x7F, doppler_scale=0x3F, power_shift=4, cfar_gd=1,
+                      cfar_td=4, cfar_alpha_d=800, az_scale=0x3F, el_scale=0xF, tdm_en=1,
+                      tdm_step=round(65536 / (build.num_tx * 64)))
+    tables = Tables(build=build)
+    tables.set_range_window(0, hann_window(profile.n))
+    tables.set_doppler_window(0, hann_window(profile.loops))
+    target = Target(30.0, 21.0, 5.3, 0.0, 4000.0)
+    samples = synth_samples([target], profile, tables, build, noise=1.0, seed=seed, tdm_motion=True)
+    reference = float_chain(*samples, profile, tables, build)
+    r, d = 30, 21
+    want = float_azimuth(reference.doppler_cube, r, d, tables.chan_map[profile.map_bank])
+    found = []
+    for enable in (1, 0):
+        result = run_frame(*samples, profile.copy(tdm_en=enable), tables, build)
+        det = [i for i, det in enumerate(result.detections) if (det.range_bin, det.doppler_bin) == (r, d)]
+        if not det:
+            raise AssertionError(f"target cell ({r}, {d}) not detected with tdm_en {enable}")
+        found.append(result.angles[det[0]].peaks[0].azimuth)
+    return want, found[0], found[1]

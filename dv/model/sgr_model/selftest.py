@@ -561,6 +561,83 @@ def check_repair_cases():
     expect(seeded.zeroed_count == 0 and state.envelope[0] == 48 * 20000, "seeded from its own sample 0")
 
 
+# TDM-MIMO CORRECTION
+
+def check_tdm():
+    rng = np.random.default_rng(71)
+    num_tx, num_rx = 12, 4
+    for l_log2, step in ((5, 171), (8, 21), (6, 65535), (7, 0), (5, 40000)):
+        loops = 1 << l_log2
+        t = stages.tdm_indices(l_log2, num_tx, num_rx, step)
+        for d in range(loops):
+            for v in range(num_tx * num_rx):
+                ds = d if d < loops // 2 else d - loops
+                ph = (step * (v // num_rx) * ds) % 65536
+                expect(t[d, v] == ((ph + 32) >> 6) % 1024, f"table index L {loops} step {step} d {d} v {v}")
+
+    # slot 0 and tdm_en 0 pass unchanged, other slots rotate by W[t]
+    loops = 32
+    profile = Profile(l_log2=5, tdm_en=1, tdm_step=round(65536 / (num_tx * loops)))
+    re = rng.integers(-32768, 32768, (3, loops, num_tx * num_rx))
+    im = rng.integers(-32768, 32768, (3, loops, num_tx * num_rx))
+    out_re, out_im, _ = stages.tdm_correct(re, im, profile, num_tx, num_rx)
+    expect(np.array_equal(out_re[:, :, :num_rx], re[:, :, :num_rx])
+           and np.array_equal(out_im[:, :, :num_rx], im[:, :, :num_rx]), "slot 0 unchanged")
+    off = stages.tdm_correct(re, im, profile.copy(tdm_en=0), num_tx, num_rx)
+    expect(off[0] is re and off[2] is False, "tdm_en 0")
+    t = stages.tdm_indices(5, num_tx, num_rx, profile.tdm_step)
+    for r, d, v in ((0, 1, 4), (2, 31, 47), (1, 16, 20)):
+        angle = -2 * math.pi * t[d, v] / 1024
+        w_re, w_im = math.floor(16384 * math.cos(angle) + 0.5), math.floor(16384 * math.sin(angle) + 0.5)
+        a_re, a_im = int(re[r, d, v]), int(im[r, d, v])
+        want_re = min(max(fixed.round(a_re * w_re - a_im * w_im, 14), -32768), 32767)
+        want_im = min(max(fixed.round(a_re * w_im + a_im * w_re, 14), -32768), 32767)
+        expect((out_re[r, d, v], out_im[r, d, v]) == (want_re, want_im), f"corrected cell {r} {d} {v}")
+
+    # phase removed for a bin-centred motion ramp, and the clip flag
+    d, ds = 3, 3
+    slot = np.arange(num_tx * num_rx) // num_rx
+    ramp = 20000 * np.exp(2j * np.pi * slot * ds / (num_tx * loops))
+    cube_re = np.zeros((1, loops, num_tx * num_rx), dtype=np.int64)
+    cube_im = np.zeros_like(cube_re)
+    cube_re[0, d], cube_im[0, d] = np.round(ramp.real), np.round(ramp.imag)
+    out_re, out_im, clipped = stages.tdm_correct(cube_re, cube_im, profile, num_tx, num_rx)
+    residual = np.angle((out_re[0, d] + 1j * out_im[0, d]) / 20000)
+    expect(np.max(np.abs(residual)) < 2 * math.pi / 1024 and not clipped, f"residual phase {np.max(residual)}")
+    full = np.full((1, loops, num_tx * num_rx), -32768)
+    expect(stages.tdm_correct(full, full, profile, num_tx, num_rx)[2], "clip flag")
+
+
+def check_chain_repair_tdm():
+    build, profile, tables = _small_setup()
+    targets = [Target(30.3, 5.2, 6.0, 1.0, 3000)]
+    from .reference import Burst
+    re, im = synth_samples(targets, profile, tables, build, noise=30.0, seed=5, bursts=[Burst(40, 100, 50)])
+    plain = run_frame(re, im, profile, tables, build)
+    quiet = run_frame(re, im, profile.copy(repair_en=1, repair_thresh=255, repair_max_burst=0), tables, build)
+    expect(np.array_equal(plain.windowed[0], quiet.windowed[0]), "repair on with nothing zeroed changes nothing")
+    repaired = run_frame(re, im, profile.copy(repair_en=1, repair_thresh=48, repair_taper=4, repair_max_burst=200),
+                         tables, build, slot=1)
+    y_re = stages.dc_remove(re, im, profile.n_log2)[0]
+    gain = repaired.repair.gain
+    window = tables.range_window[0][:profile.n]
+    want = np.clip(fixed.round(fixed.round(y_re * gain, 15) * window, 15), -32768, 32767)
+    expect(np.array_equal(repaired.windowed[0], want), "r = round(y g, 15) ahead of the window")
+    expect(repaired.repair.runs == 4 and repaired.repair.zeroed_count == 200,
+           f"burst counts {repaired.repair.runs} {repaired.repair.zeroed_count}")
+    expect(repaired.header[5] == (7 | 5 << 4 | 1 << 8 | 4 << 16), f"header word 5 {repaired.header[5]:#x}")
+    head = stages.header(0, 0, 0, 0, 0, profile, 0, 0, 70000)
+    expect(head[5] >> 16 == 0xFFFF, "run count saturates in the header")
+
+    # TDM correction feeds the cube and the power
+    step = round(65536 / (build.num_tx * profile.loops))
+    moving = run_frame(re, im, profile.copy(tdm_en=1, tdm_step=step), tables, build)
+    d_re, d_im, _ = stages.tdm_correct(*plain.doppler_cube, profile.copy(tdm_en=1, tdm_step=step), build.num_tx,
+                                       build.num_rx)
+    expect(np.array_equal(moving.doppler_cube[0], d_re) and np.array_equal(moving.doppler_cube[1], d_im), "U'")
+    expect(np.array_equal(moving.power, stages.power_map(d_re, d_im, profile.power_shift)), "power from U'")
+
+
 # INGRESS
 
 def check_ingress():
@@ -663,6 +740,7 @@ def check_chain_and_recording():
     out = run_recording(beats, tables, profile, build, ring_size=ring_size)
     expect(len(out.frames) == 2 and out.frames[1].frame_number == 1, "two frames")
     expect(out.frames[0].records == out.frames[1].records == [r for r in result.records], "frames repeat")
+    expect([f.header[5] >> 8 & 1 for f in out.frames] == [0, 1], "back-to-back frames take slots 0 and 1")
     size = 32 + 16 * len(result.records)
     expect(out.ring.pointer == (2 * size) % ring_size | ((2 * size >= ring_size) << 31), "ring pointer")
 
@@ -704,6 +782,8 @@ def run_all(quick=False):
         ("CFAR and list", check_cfar),
         ("interference repair against the rule text", check_repair_random),
         ("interference repair cases", check_repair_cases),
+        ("TDM-MIMO correction", check_tdm),
+        ("repair and TDM in the chain", check_chain_repair_tdm),
         ("angle peaks", check_peaks),
         ("angle grid", check_angle),
         ("lg and records", check_lg_and_records),
