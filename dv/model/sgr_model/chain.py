@@ -5,8 +5,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import stages
-from .repair import RepairState, repair_frame
+from .fixed import U32_MAX
 from .params import Build, Profile
+from .repair import RepairState, repair_frame
 
 
 @dataclass
@@ -182,8 +183,8 @@ def expected_counters(recording):
 
     ERR_FLAGS is the OR of the flags of the frames that got a header, which
     is the least ERR_STATUS[10:0] can hold, as aborted frames and refusals
-    add bits the model cannot place. ADC_SAT is taken from the last
-    complete frame.
+    add bits the model cannot place. ADC_SAT, REPAIR_BURSTS and
+    REPAIR_ZEROED are taken from the last complete frame.
     """
     framed = recording.ingress
     granted = [f for f in framed.frames if f.granted]
@@ -201,6 +202,10 @@ def expected_counters(recording):
         counters["ERR_FLAGS"] |= frame.errors
     if recording.ring is not None:
         counters["RING_WR_PTR"] = recording.ring.pointer
+    if recording.frames:
+        last = recording.frames[-1].repair
+        counters["REPAIR_BURSTS"] = min(last.runs, U32_MAX)
+        counters["REPAIR_ZEROED"] = min(last.zeroed_count, U32_MAX)
     complete = framed.complete()
     if complete:
         for x, count in enumerate(complete[-1].adc_sat):

@@ -121,13 +121,18 @@ module tb_cfar_list;
     else errors++;
   endfunction
 
+  function automatic bit start_due(logic [FRAME_W-1:0] frame);
+    foreach (expected[i])
+    if (expected[i].kind == 0 && expected[i].frame[FRAME_W-1:0] == frame) return 1'b1;
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
       expect_t e;
       if (out_beat.kind == TOKEN_END) ended[out_beat.frame] = 1'b1;
-      if (out_beat.kind == TOKEN_START) begin
-        while (expected.size() != 0 && !(expected[0].kind == 0 && expected[0].frame[FRAME_W-1:0] == out_beat.frame))
-        begin
+      if (out_beat.kind == TOKEN_START && start_due(out_beat.frame)) begin
+        while (!(expected[0].kind == 0 && expected[0].frame[FRAME_W-1:0] == out_beat.frame)) begin
           e = expected.pop_front();
           frame_error(
               e.frame, $sformatf(
