@@ -539,7 +539,6 @@ def check_repair_cases():
 
     # taper lengths 0, 1, 17 and 32
     for k in (0, 1, 17, 32):
-        gain = RepairState(1).chirp(two * 0 + quiet, quiet * 0, profile.copy(repair_taper=k)).gain[0]
         one = quiet.copy()
         one[0, 40] = 20000
         gain = RepairState(1).chirp(one, one * 0, profile.copy(repair_taper=k)).gain[0]
