@@ -158,30 +158,127 @@ def check_cube_layout():
     expect(list(back[0]) == [-1, 2] and list(back[1]) == [3, -32768], "unpack")
 
 
+def _brute_cfar_cell(power, r, d, profile):
+    """One cell by the text of the rule, with Python ints and a full sort."""
+    rows, loops = len(power), len(power[0])
+    p = power[r][d]
+    passed = True
+    estimates = []
+    if profile.cfar_doppler_en:
+        left = [power[r][(d - profile.cfar_gd - i) % loops] for i in range(1, profile.cfar_td + 1)]
+        right = [power[r][(d + profile.cfar_gd + i) % loops] for i in range(1, profile.cfar_td + 1)]
+        s = {0: sum(left) + sum(right), 1: 2 * max(sum(left), sum(right)),
+             2: 2 * min(sum(left), sum(right))}[profile.cfar_mode]
+        td = profile.cfar_alpha_d * s // 256
+        passed = passed and p > td
+        estimates.append(td)
+    if profile.cfar_range_en:
+        lead = [r - profile.cfar_gr - i for i in range(1, profile.cfar_tr + 1)]
+        trail = [r + profile.cfar_gr + i for i in range(1, profile.cfar_tr + 1)]
+        sides = [side for side in (lead, trail) if all(0 <= row < rows for row in side)]
+        cells = sorted(power[row][d] for side in sides for row in side)
+        k = profile.cfar_os_k if len(sides) == 2 else (profile.cfar_os_k + 1) // 2
+        tr = profile.cfar_alpha_r * cells[k - 1] // 256
+        passed = passed and p > tr
+        estimates.append(tr)
+    if profile.cfar_peak_en:
+        for a in (-1, 0, 1):
+            for b in (-1, 0, 1):
+                row, col = r + a, (d + b) % loops
+                if (a, b) == (0, 0) or not 0 <= row < rows:
+                    continue
+                earlier = (row, col) < (r, d)
+                passed = passed and (p > power[row][col] if earlier else p >= power[row][col])
+    noise = min(max(estimates), (1 << 32) - 1) if estimates else 0
+    return passed, noise
+
+
+def _brute_cfar(power, profile):
+    rows = power.tolist()
+    cells = [[_brute_cfar_cell(rows, r, d, profile) for d in range(power.shape[1])] for r in range(power.shape[0])]
+    return (np.array([[c[0] for c in row] for row in cells]), np.array([[c[1] for c in row] for row in cells]))
+
+
+def _cfar_profiles(rng, count):
+    """Random valid profiles over every mode and enable combination."""
+    for index in range(count):
+        enables = index % 8
+        n_log2 = 7 if index % 3 else 8
+        tr = int(rng.integers(1, 17))
+        yield Profile(n_log2=n_log2, l_log2=5, cfar_doppler_en=enables & 1, cfar_range_en=(enables >> 1) & 1,
+                      cfar_peak_en=(enables >> 2) & 1, cfar_mode=(index // 8) % 3,
+                      cfar_gd=int(rng.integers(0, 5)), cfar_td=int(rng.integers(1, 12)),
+                      cfar_gr=int(rng.integers(0, 5)), cfar_tr=tr, cfar_os_k=int(rng.integers(1, 2 * tr + 1)),
+                      cfar_alpha_d=int(rng.integers(0, 1 << 10)), cfar_alpha_r=int(rng.integers(0, 1 << 12)))
+
+
 def check_cfar():
     rng = np.random.default_rng(31)
-    power = rng.integers(0, 1 << 20, (6, 32))
-    power[2, 5] = 1 << 30
-    profile = Profile(l_log2=5, cfar_gd=2, cfar_td=3, cfar_alpha_d=300)
-    detected, noise, threshold = stages.cfar(power, profile)
-    for r in range(6):
-        for d in range(32):
-            left = sum(int(power[r, (d - 2 - i) % 32]) for i in range(1, 4))
-            right = sum(int(power[r, (d + 2 + i) % 32]) for i in range(1, 4))
-            t = (300 * (left + right)) >> 8
-            expect(threshold[r, d] == t and detected[r, d] == (power[r, d] > t), f"CFAR cell {r} {d}")
-    expect(detected[2, 5], "strong cell detected")
-    detected = stages.cfar(power, profile.copy(cfar_alpha_d=40))[0]
-    expect(detected.sum() > 10, "low threshold passes many cells")
+
+    # every mode and enable combination against the brute-force rule
+    for index, profile in enumerate(_cfar_profiles(rng, 24)):
+        expect(profile.is_valid(Build()), f"profile {index} not valid")
+        power = rng.integers(0, 1 << int(rng.integers(2, 33)), (profile.n, profile.loops))
+        if index % 4 == 0:
+            power = rng.integers(0, 3, (profile.n, profile.loops))  # many ties
+        if index % 5 == 0:
+            power[:, :3] = (1 << 32) - 1
+        detected, noise, _ = stages.cfar(power, profile)
+        want_detected, want_noise = _brute_cfar(power, profile)
+        bad = np.argwhere((detected != want_detected) | (noise != want_noise))
+        expect(len(bad) == 0, f"CFAR profile {index} {profile.cfar_doppler_en}{profile.cfar_range_en}"
+               f"{profile.cfar_peak_en} mode {profile.cfar_mode}: cell {bad[:1].tolist()} differs")
+
+    # no test enabled: every cell, noise 0
+    power = rng.integers(0, 1 << 20, (128, 32))
+    detected, noise, _ = stages.cfar(power, Profile(n_log2=7, l_log2=5, cfar_doppler_en=0))
+    expect(detected.all() and not noise.any(), "CFAR disabled passes every cell")
+
+    # GO and SO against CA on one edge: a step in the row
+    profile = Profile(n_log2=7, l_log2=5, cfar_gd=0, cfar_td=2, cfar_alpha_d=256)
+    row = np.zeros((128, 32), dtype=np.int64)
+    row[:, 16:] = 100
+    thresholds = [stages.cfar(row, profile.copy(cfar_mode=mode))[2].doppler_threshold[0, 15] for mode in (0, 1, 2)]
+    expect(thresholds == [200, 400, 0], f"CA, GO, SO thresholds at a step {thresholds}")
+
+    # range edge: one side, rank halved rounding up
+    profile = Profile(n_log2=7, l_log2=5, cfar_doppler_en=0, cfar_range_en=1, cfar_gr=1, cfar_tr=3, cfar_os_k=5,
+                      cfar_alpha_r=256)
+    power = np.zeros((128, 32), dtype=np.int64)
+    power[:, 0] = np.arange(128) * 10
+    x = stages.cfar(power, profile)[2].order_statistic[:, 0]
+    want = {0: 40, 3: 70, 4: 70, 5: 80, 123: 1260, 124: 1220, 127: 1250}
+    expect(all(x[r] == value for r, value in want.items()), f"edge ranks {[int(x[r]) for r in want]}")
+
+    # plateaus: one cell each, except a plateau across the Doppler wrap, where the
+    # rule as written passes the first cell on each side of the wrap
+    profile = Profile(n_log2=7, l_log2=5, cfar_doppler_en=0, cfar_peak_en=1)
+    power = np.zeros((128, 32), dtype=np.int64)
+    power[10:12, 30:32] = 50
+    power[10:12, 0:2] = 50
+    power[0, 5] = power[0, 6] = 9
+    power[127, 7] = power[126, 7] = 9
+    cells = [tuple(int(i) for i in c) for c in np.argwhere(stages.cfar(power, profile)[0] & (power > 0))]
+    expect(cells == [(0, 5), (10, 0), (10, 30), (126, 7)], f"plateau cells {cells}")
+
+    # profile check of the range test
+    base = Profile(cfar_range_en=1, cfar_tr=4, cfar_os_k=8)
+    expect(base.is_valid(Build()), "os_k = 2 tr is valid")
+    expect(not base.copy(cfar_os_k=9).is_valid(Build()) and not base.copy(cfar_os_k=0).is_valid(Build()), "os_k")
+    expect(not base.copy(cfar_tr=0, cfar_os_k=0).is_valid(Build()), "tr 0 with the range test")
+    expect(base.copy(cfar_range_en=0, cfar_tr=0, cfar_os_k=0).is_valid(Build()), "range test off")
+
+    # caps, list order and dropped count
+    huge = np.full((128, 32), (1 << 32) - 1)
+    both = Profile(n_log2=7, l_log2=5, cfar_range_en=1, cfar_tr=2, cfar_os_k=1, cfar_alpha_d=65535,
+                   cfar_alpha_r=65535)
+    expect(stages.cfar(huge, both)[1].max() == (1 << 32) - 1, "noise saturates at 32 bits")
+    power = rng.integers(0, 1 << 20, (128, 32))
+    profile = Profile(n_log2=7, l_log2=5, cfar_gd=1, cfar_td=3, cfar_alpha_d=40)
+    detected, noise, _ = stages.cfar(power, profile)
     kept, dropped = stages.detection_list(detected, power, noise, 3)
     rows = [(det.range_bin, det.doppler_bin) for det in kept]
     expect(rows == sorted(rows) and dropped == int(detected.sum()) - 3, "list order and dropped count")
-    off = profile.copy(cfar_doppler_en=0)
-    detected, noise, _ = stages.cfar(power, off)
-    expect(detected.all() and not noise.any(), "CFAR disabled passes every cell")
-    huge = np.full((1, 32), (1 << 32) - 1)
-    noise = stages.cfar(huge, profile.copy(cfar_alpha_d=65535))[1]
-    expect(noise.max() == (1 << 32) - 1, "noise saturates at 32 bits")
 
 
 def _brute_maxima(q):
@@ -281,6 +378,263 @@ def check_ring():
     expect(ring.data[0] == 148 and ring.data[47] == 47 and ring.data[95] == 147, "ring contents")
     ring.place(bytes(80))
     expect(ring.pointer == 0, "exact end toggles the wrap bit back")
+
+
+# INTERFERENCE REPAIR
+
+def _brute_repair(chirps, profiles):
+    """One channel through a list of chirps [(I list, Q list)], by the text of the rules.
+
+    Positions are counted over the whole stream, and the stream restarts
+    after a chirp with repair off. Returns (gains per chirp, runs, zeroed).
+    """
+    gains = []
+    runs = zeroed_total = 0
+    state = None
+    zeros = []  # stream positions of zeroed samples since the last restart
+    position = 0
+    for (i_list, q_list), profile in zip(chirps, profiles):
+        n = len(i_list)
+        if not profile.repair_en:
+            gains.append([32768] * n)
+            state, zeros = None, []
+            position += n
+            continue
+        mags = [max(abs(i), abs(q)) + min(abs(i), abs(q)) // 2 for i, q in zip(i_list, q_list)]
+        if state is None:
+            state = ["NORMAL", profile.repair_thresh * mags[0], 0]
+        start = position
+        for m in mags:
+            mode, envelope, b = state
+            t = profile.repair_thresh * m
+            if mode == "TRACK":
+                state = ["TRACK" if 16 * m > envelope else "NORMAL", (15 * envelope + t) // 16, 0]
+            elif 16 * m > envelope and b < profile.repair_max_burst:
+                if b == 0:
+                    runs += 1
+                zeros.append(position)
+                state = ["BURST", envelope, b + 1]
+            elif 16 * m > envelope:
+                state = ["TRACK", (15 * envelope + t) // 16, 0]
+            else:
+                state = ["NORMAL", (15 * envelope + t) // 16, 0]
+            position += 1
+        k = profile.repair_taper
+        chirp_gains = []
+        for p in range(start, position):
+            if p in zeros:
+                chirp_gains.append(0)
+                zeroed_total += 1
+                continue
+            gain = 32768
+            earlier = [z for z in zeros if z < p]
+            later = [z for z in zeros if p < z < position]
+            for j in ([p - max(earlier)] if earlier else []) + ([min(later) - p] if later else []):
+                if 1 <= j <= k:
+                    gain = min(gain, math.floor(16384 * (1 - math.cos(math.pi * j / (k + 1))) + 0.5))
+            chirp_gains.append(gain)
+        gains.append(chirp_gains)
+    return gains, runs, zeroed_total
+
+
+def _repair_stream(state, chirps_re, chirps_im, profiles):
+    """Run chirps (chirp, channel, sample) through a RepairState. Returns (gains, runs, zeroed)."""
+    gains, runs, zeroed = [], 0, 0
+    for c, profile in enumerate(profiles):
+        out = state.chirp(chirps_re[c], chirps_im[c], profile)
+        gains.append(out.gain)
+        runs += out.runs
+        zeroed += out.zeroed_count
+    return np.array(gains), runs, zeroed
+
+
+def _bursty(rng, chirps, channels, n, level=300, bursts=3):
+    re = rng.integers(-level, level + 1, (chirps, channels, n))
+    im = rng.integers(-level, level + 1, (chirps, channels, n))
+    for c in range(chirps):
+        for x in range(channels):
+            for _ in range(int(rng.integers(0, bursts + 1))):
+                at, length = int(rng.integers(0, n)), int(rng.integers(1, 40))
+                re[c, x, at:at + length] = rng.integers(-32768, 32768, len(re[c, x, at:at + length]))
+                im[c, x, at:at + length] = rng.integers(-32768, 32768, len(re[c, x, at:at + length]))
+    return re, im
+
+
+def check_repair_random():
+    from .repair import RepairState
+
+    rng = np.random.default_rng(61)
+    for trial in range(12):
+        chirps, channels, n = 5, 3, 128
+        re, im = _bursty(rng, chirps, channels, n)
+        base = Profile(repair_en=1, repair_thresh=int(rng.integers(0, 256)),
+                       repair_taper=int((0, 1, 17, 32, 5)[trial % 5]), repair_max_burst=int(rng.integers(0, 60)))
+        profiles = [base] * chirps
+        if trial % 3 == 1:
+            profiles = [base, base, base.copy(repair_en=0), base, base]
+        if trial % 4 == 2:
+            profiles = [base.copy(repair_taper=int(rng.integers(0, 33))) for _ in range(chirps)]
+        gains, runs, zeroed = _repair_stream(RepairState(channels), re, im, profiles)
+        want_runs = want_zeroed = 0
+        for x in range(channels):
+            want, r, z = _brute_repair([(re[c, x].tolist(), im[c, x].tolist()) for c in range(chirps)], profiles)
+            want_runs += r
+            want_zeroed += z
+            bad = np.argwhere(gains[:, x, :] != np.array(want))
+            expect(len(bad) == 0, f"repair trial {trial} channel {x}: gain at (chirp, sample) {bad[:1].tolist()}")
+        expect((runs, zeroed) == (want_runs, want_zeroed), f"repair trial {trial} counts {runs, zeroed} "
+               f"want {want_runs, want_zeroed}")
+
+
+def check_repair_cases():
+    from .repair import TAPER, RepairState, magnitude, taper_gain
+
+    # taper table and magnitude edges
+    expect(int(np.count_nonzero(TAPER)) == 528, "528 taper pairs")
+    expect(taper_gain(1, 1) == 16384 and taper_gain(32, 32) == 32694 and taper_gain(32, 1) == 74,
+           f"taper ends {taper_gain(32, 32)} {taper_gain(32, 1)}")
+    expect(all(abs(taper_gain(k, j) + taper_gain(k, k + 1 - j) - 32768) <= 1 for k in range(1, 33)
+               for j in range(1, k + 1)), "taper symmetric about half gain")
+    expect(int(magnitude(-32768, -32768)) == 49152 and int(magnitude(3, -2)) == 4, "magnitude")
+
+    n = 64
+    quiet = np.full((1, n), 100, dtype=np.int64)
+    profile = Profile(repair_en=1, repair_thresh=48, repair_taper=4, repair_max_burst=20)
+
+    # burst straddling a chirp boundary: one run, no taper at the join, trailing taper after it
+    state = RepairState(1)
+    first = quiet.copy()
+    first[0, n - 5:] = 20000
+    second = quiet.copy()
+    second[0, :5] = 20000
+    out0 = state.chirp(first, first * 0, profile)
+    out1 = state.chirp(second, second * 0, profile)
+    expect(list(out0.gain[0, n - 9:]) == [taper_gain(4, j) for j in (4, 3, 2, 1)] + [0] * 5, "leading taper")
+    expect(list(out1.gain[0, :10]) == [0] * 5 + [taper_gain(4, j) for j in (1, 2, 3, 4)] + [32768],
+           f"straddling burst {out1.gain[0, :10]}")
+    expect(out0.runs + out1.runs == 1 and out0.zeroed_count + out1.zeroed_count == 10, "straddling counts")
+
+    # a run ending on the last sample puts its trailing taper into the next chirp
+    state = RepairState(1)
+    state.chirp(first, first * 0, profile)
+    out = state.chirp(quiet, quiet * 0, profile)
+    expect(list(out.gain[0, :5]) == [taper_gain(4, j) for j in (1, 2, 3, 4)] + [32768], "trailing taper carried")
+
+    # burst longer than repair_max_burst, and a strong target that appears suddenly
+    state = RepairState(1)
+    settle = np.full((1, 256), 1000, dtype=np.int64)
+    state.chirp(settle, settle * 0, profile)
+    target = np.full((3, 1, 256), 10000, dtype=np.int64)
+    counts = [state.chirp(target[c], target[c] * 0, profile).zeroed_count for c in range(3)]
+    expect(counts == [20, 0, 0], f"strong target zeroed {counts} samples, at most repair_max_burst")
+    none = RepairState(1).chirp(first, first * 0, profile.copy(repair_max_burst=0))
+    expect(none.zeroed_count == 0 and (none.gain == 32768).all(), "repair_max_burst 0 zeroes nothing")
+
+    # overlapping tapers take the smaller gain
+    two = quiet.copy()
+    two[0, 20] = two[0, 26] = 20000
+    gain = RepairState(1).chirp(two, two * 0, profile).gain[0]
+    expect(list(gain[20:27]) == [0, taper_gain(4, 1), taper_gain(4, 2), taper_gain(4, 3), taper_gain(4, 2),
+                                 taper_gain(4, 1), 0], f"overlapping tapers {gain[20:27]}")
+
+    # taper lengths 0, 1, 17 and 32
+    for k in (0, 1, 17, 32):
+        one = quiet.copy()
+        one[0, 40] = 20000
+        gain = RepairState(1).chirp(one, one * 0, profile.copy(repair_taper=k)).gain[0]
+        want = [32768] * n
+        want[40] = 0
+        for j in range(1, k + 1):
+            for at in (40 - j, 40 + j):
+                if 0 <= at < n:
+                    want[at] = min(want[at], taper_gain(k, j))
+        expect(list(gain) == want, f"taper length {k}")
+
+    # repair off, then on: the envelope is seeded from sample 0 of the chirp
+    state = RepairState(1)
+    state.chirp(first, first * 0, profile)
+    off = state.chirp(first, first * 0, profile.copy(repair_en=0))
+    expect((off.gain == 32768).all() and off.runs == 0 and not state.valid[0], "repair off")
+    loud = quiet * 200
+    seeded = state.chirp(loud, loud * 0, profile)
+    expect(seeded.zeroed_count == 0 and state.envelope[0] == 48 * 20000, "seeded from its own sample 0")
+
+
+# TDM-MIMO CORRECTION
+
+def check_tdm():
+    rng = np.random.default_rng(71)
+    num_tx, num_rx = 12, 4
+    for l_log2, step in ((5, 171), (8, 21), (6, 65535), (7, 0), (5, 40000)):
+        loops = 1 << l_log2
+        t = stages.tdm_indices(l_log2, num_tx, num_rx, step)
+        for d in range(loops):
+            for v in range(num_tx * num_rx):
+                ds = d if d < loops // 2 else d - loops
+                ph = (step * (v // num_rx) * ds) % 65536
+                expect(t[d, v] == ((ph + 32) >> 6) % 1024, f"table index L {loops} step {step} d {d} v {v}")
+
+    # slot 0 and tdm_en 0 pass unchanged, other slots rotate by W[t]
+    loops = 32
+    profile = Profile(l_log2=5, tdm_en=1, tdm_step=round(65536 / (num_tx * loops)))
+    re = rng.integers(-32768, 32768, (3, loops, num_tx * num_rx))
+    im = rng.integers(-32768, 32768, (3, loops, num_tx * num_rx))
+    out_re, out_im, _ = stages.tdm_correct(re, im, profile, num_tx, num_rx)
+    expect(np.array_equal(out_re[:, :, :num_rx], re[:, :, :num_rx])
+           and np.array_equal(out_im[:, :, :num_rx], im[:, :, :num_rx]), "slot 0 unchanged")
+    off = stages.tdm_correct(re, im, profile.copy(tdm_en=0), num_tx, num_rx)
+    expect(off[0] is re and off[2] is False, "tdm_en 0")
+    t = stages.tdm_indices(5, num_tx, num_rx, profile.tdm_step)
+    for r, d, v in ((0, 1, 4), (2, 31, 47), (1, 16, 20)):
+        angle = -2 * math.pi * t[d, v] / 1024
+        w_re, w_im = math.floor(16384 * math.cos(angle) + 0.5), math.floor(16384 * math.sin(angle) + 0.5)
+        a_re, a_im = int(re[r, d, v]), int(im[r, d, v])
+        want_re = min(max(fixed.round(a_re * w_re - a_im * w_im, 14), -32768), 32767)
+        want_im = min(max(fixed.round(a_re * w_im + a_im * w_re, 14), -32768), 32767)
+        expect((out_re[r, d, v], out_im[r, d, v]) == (want_re, want_im), f"corrected cell {r} {d} {v}")
+
+    # phase removed for a bin-centred motion ramp, and the clip flag
+    d, ds = 3, 3
+    slot = np.arange(num_tx * num_rx) // num_rx
+    ramp = 20000 * np.exp(2j * np.pi * slot * ds / (num_tx * loops))
+    cube_re = np.zeros((1, loops, num_tx * num_rx), dtype=np.int64)
+    cube_im = np.zeros_like(cube_re)
+    cube_re[0, d], cube_im[0, d] = np.round(ramp.real), np.round(ramp.imag)
+    out_re, out_im, clipped = stages.tdm_correct(cube_re, cube_im, profile, num_tx, num_rx)
+    residual = np.angle((out_re[0, d] + 1j * out_im[0, d]) / 20000)
+    expect(np.max(np.abs(residual)) < 2 * math.pi / 1024 and not clipped, f"residual phase {np.max(residual)}")
+    full = np.full((1, loops, num_tx * num_rx), -32768)
+    expect(stages.tdm_correct(full, full, profile, num_tx, num_rx)[2], "clip flag")
+
+
+def check_chain_repair_tdm():
+    build, profile, tables = _small_setup()
+    targets = [Target(30.3, 5.2, 6.0, 1.0, 3000)]
+    from .reference import Burst
+    re, im = synth_samples(targets, profile, tables, build, noise=30.0, seed=5, bursts=[Burst(40, 100, 50)])
+    plain = run_frame(re, im, profile, tables, build)
+    quiet = run_frame(re, im, profile.copy(repair_en=1, repair_thresh=255, repair_max_burst=0), tables, build)
+    expect(np.array_equal(plain.windowed[0], quiet.windowed[0]), "repair on with nothing zeroed changes nothing")
+    repaired = run_frame(re, im, profile.copy(repair_en=1, repair_thresh=48, repair_taper=4, repair_max_burst=200),
+                         tables, build, slot=1)
+    y_re = stages.dc_remove(re, im, profile.n_log2)[0]
+    gain = repaired.repair.gain
+    window = tables.range_window[0][:profile.n]
+    want = np.clip(fixed.round(fixed.round(y_re * gain, 15) * window, 15), -32768, 32767)
+    expect(np.array_equal(repaired.windowed[0], want), "r = round(y g, 15) ahead of the window")
+    expect(repaired.repair.runs == 4 and repaired.repair.zeroed_count == 200,
+           f"burst counts {repaired.repair.runs} {repaired.repair.zeroed_count}")
+    expect(repaired.header[5] == (7 | 5 << 4 | 1 << 8 | 4 << 16), f"header word 5 {repaired.header[5]:#x}")
+    head = stages.header(0, 0, 0, 0, 0, profile, 0, 0, 70000)
+    expect(head[5] >> 16 == 0xFFFF, "run count saturates in the header")
+
+    # TDM correction feeds the cube and the power
+    step = round(65536 / (build.num_tx * profile.loops))
+    moving = run_frame(re, im, profile.copy(tdm_en=1, tdm_step=step), tables, build)
+    d_re, d_im, _ = stages.tdm_correct(*plain.doppler_cube, profile.copy(tdm_en=1, tdm_step=step), build.num_tx,
+                                       build.num_rx)
+    expect(np.array_equal(moving.doppler_cube[0], d_re) and np.array_equal(moving.doppler_cube[1], d_im), "U'")
+    expect(np.array_equal(moving.power, stages.power_map(d_re, d_im, profile.power_shift)), "power from U'")
 
 
 # INGRESS
@@ -385,6 +739,7 @@ def check_chain_and_recording():
     out = run_recording(beats, tables, profile, build, ring_size=ring_size)
     expect(len(out.frames) == 2 and out.frames[1].frame_number == 1, "two frames")
     expect(out.frames[0].records == out.frames[1].records == [r for r in result.records], "frames repeat")
+    expect([f.header[5] >> 8 & 1 for f in out.frames] == [0, 1], "back-to-back frames take slots 0 and 1")
     size = 32 + 16 * len(result.records)
     expect(out.ring.pointer == (2 * size) % ring_size | ((2 * size >= ring_size) << 31), "ring pointer")
 
@@ -424,6 +779,10 @@ def run_all(quick=False):
         ("DC removal and window", check_dc_window),
         ("cube layout", check_cube_layout),
         ("CFAR and list", check_cfar),
+        ("interference repair against the rule text", check_repair_random),
+        ("interference repair cases", check_repair_cases),
+        ("TDM-MIMO correction", check_tdm),
+        ("repair and TDM in the chain", check_chain_repair_tdm),
         ("angle peaks", check_peaks),
         ("angle grid", check_angle),
         ("lg and records", check_lg_and_records),
