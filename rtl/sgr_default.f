@@ -14,6 +14,9 @@ rtl/sgr_fft_stage.sv
 rtl/sgr_fft_lane.sv
 rtl/sgr_ingress_port.sv
 rtl/sgr_ingress.sv
+rtl/sgr_repair_taper_rom.sv
+rtl/sgr_repair_detect.sv
+rtl/sgr_repair_taper.sv
 rtl/sgr_repair.sv
 rtl/sgr_range_fft.sv
 rtl/sgr_cube_writer.sv

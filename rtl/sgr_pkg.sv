@@ -306,4 +306,25 @@ package sgr_pkg;
     logic [31:0] zeroed;  // saturating
   } repair_count_t;
 
+  // INTERFERENCE REPAIR STATE OF A CHANNEL
+  localparam int unsigned REPAIR_TAPER_MAX = 32;
+  localparam int unsigned REPAIR_POS_W = 6;  // taper position, REPAIR_TAPER_MAX + 1 is none
+  localparam int unsigned REPAIR_MAG_W = 16;
+  localparam int unsigned REPAIR_ENV_W = 24;  // envelope times repair_thresh
+  localparam int unsigned REPAIR_BURST_W = 10;
+  localparam int unsigned REPAIR_GAIN_W = 16;  // 32768 is one
+
+  typedef enum logic [1:0] {
+    REPAIR_NORMAL = 2'd0,
+    REPAIR_BURST  = 2'd1,
+    REPAIR_TRACK  = 2'd2
+  } repair_mode_e;
+
+  typedef struct packed {
+    logic [REPAIR_ENV_W-1:0] env;
+    repair_mode_e mode;
+    logic [REPAIR_BURST_W-1:0] burst;
+    logic [REPAIR_POS_W-1:0] trail;  // samples since the last zeroed one
+  } repair_state_t;
+
 endpackage

@@ -4,24 +4,27 @@
 module sgr_repair
   import sgr_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  frame_ctx_t [        1:0] ctx_i,         // only the range window bank is used here
+  input  frame_ctx_t    [        1:0] ctx_i,                 // range window bank and repair fields
   /* verilator lint_on UNUSEDSIGNAL */
   // INPUT
-  input  logic                     in_valid_i,
-  output logic                     in_ready_o,
-  input  pair_beat_t               in_i,
+  input  logic                        in_valid_i,
+  output logic                        in_ready_o,
+  input  pair_beat_t                  in_i,
   // OUTPUT
-  output logic                     out_valid_o,
-  input  logic                     out_ready_i,
-  output lane_beat_t               out_o,
+  output logic                        out_valid_o,
+  input  logic                        out_ready_i,
+  output lane_beat_t                  out_o,
   // RANGE WINDOW TABLE
-  output logic                     rwin_rd_en_o,
-  output logic                     rwin_bank_o,
-  output logic       [RANGE_W-1:0] rwin_addr_o,
-  input  logic       [       15:0] rwin_data_i
+  output logic                        rwin_rd_en_o,
+  output logic                        rwin_bank_o,
+  output logic          [RANGE_W-1:0] rwin_addr_o,
+  input  logic          [       15:0] rwin_data_i,
+  // FRAME COUNTS
+  output logic                        repair_count_valid_o,
+  output repair_count_t               repair_count_o
 );
 
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;  // signed sample times unsigned coefficient
@@ -82,6 +85,8 @@ module sgr_repair
   logic p5_valid_q;
   logic p6_valid_q;
   logic p7_valid_q;
+  logic detect_valid;
+  logic taper_valid;
 
   assign in_ready_o = advance;
 
@@ -98,7 +103,7 @@ module sgr_repair
       p1_valid_q <= in_valid_i;
       p2_valid_q <= p1_valid_q;
       p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
+      p4_valid_q <= taper_valid;
       p5_valid_q <= p4_valid_q;
       p6_valid_q <= p5_valid_q;
       p7_valid_q <= p6_valid_q;
@@ -140,44 +145,104 @@ module sgr_repair
   end
 
   // DC REMOVAL
-  meta_t       p3_meta_q;
-  cplx_t [1:0] p3_y_q;
-  logic        p3_clip_q;
+  // A clip here goes straight into the beat's range_overflow.
+  lane_beat_t p3_beat_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       logic clip;
       clip = 1'b0;
-      p3_meta_q <= p2_meta_q;
+      p3_beat_q.desc  <= p2_meta_q.desc;
+      p3_beat_q.pair  <= p2_meta_q.pair;
+      p3_beat_q.index <= p2_meta_q.index;
+      p3_beat_q.last  <= p2_meta_q.last;
       for (int k = 0; k < 2; k++) begin
         logic signed [PROD_W-1:0] di;
         logic signed [PROD_W-1:0] dq;
         di = PROD_W'(p2_x_q[k].i) - PROD_W'(p2_dc_q[k].i);
         dq = PROD_W'(p2_x_q[k].q) - PROD_W'(p2_dc_q[k].q);
-        p3_y_q[k].i <= sat16(di);
-        p3_y_q[k].q <= sat16(dq);
+        p3_beat_q.sample[k].i <= sat16(di);
+        p3_beat_q.sample[k].q <= sat16(dq);
         clip = clip | clips16(di) | clips16(dq);
       end
-      p3_clip_q <= clip;
+      p3_beat_q.desc.err.range_overflow <= p2_meta_q.desc.err.range_overflow || clip;
     end
   end
 
   // INTERFERENCE REPAIR
-  // The burst detector and taper go between p3 and p4 with a lookahead delay
-  // of the taper length. The window read below follows the sample that
-  // enters p4, so that delay moves no other stage.
+  // The detector decides each sample and the taper queue holds it until the
+  // zero flags of the next repair_taper samples of its chirp are known.
+  lane_beat_t                             detect_beat;
+  logic                                   detect_first;
+  logic                                   detect_last;
+  logic          [1:0]                    detect_zero;
+  logic          [1:0][ REPAIR_POS_W-1:0] detect_trail;
+  logic                                   count_ready;
+  repair_count_t                          count_ready_data;
+  lane_beat_t                             taper_beat;
+  logic          [1:0][REPAIR_GAIN_W-1:0] taper_gain;
+
+  sgr_repair_detect u_detect (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ctx_i        (ctx_i),
+    .advance_i    (advance),
+    .in_valid_i   (p3_valid_q),
+    .in_i         (p3_beat_q),
+    .out_valid_o  (detect_valid),
+    .out_o        (detect_beat),
+    .out_first_o  (detect_first),
+    .out_last_o   (detect_last),
+    .out_zero_o   (detect_zero),
+    .out_trail_o  (detect_trail),
+    .count_valid_o(count_ready),
+    .count_o      (count_ready_data)
+  );
+
+  sgr_repair_taper u_taper (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ctx_i      (ctx_i),
+    .advance_i  (advance),
+    .in_valid_i (detect_valid),
+    .in_i       (detect_beat),
+    .in_first_i (detect_first),
+    .in_last_i  (detect_last),
+    .in_zero_i  (detect_zero),
+    .in_trail_i (detect_trail),
+    .out_valid_o(taper_valid),
+    .out_o      (taper_beat),
+    .out_gain_o (taper_gain)
+  );
+
+  // REPAIR GAIN
+  // r = round(y * g, 15) cannot clip, because g is at most 32768.
+  lane_beat_t       p4_beat_q;
+  prod_t      [1:0] p4_prod_i_q;
+  prod_t      [1:0] p4_prod_q_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      p4_beat_q <= taper_beat;
+      for (int k = 0; k < 2; k++) begin
+        p4_prod_i_q[k] <= PROD_W'(taper_beat.sample[k].i) * $signed({1'b0, taper_gain[k]});
+        p4_prod_q_q[k] <= PROD_W'(taper_beat.sample[k].q) * $signed({1'b0, taper_gain[k]});
+      end
+    end
+  end
 
   // WINDOW READ
-  logic         p4_fresh_q;  // table data of the p4 sample is on rwin_data_i
-  logic  [15:0] p4_w_hold_q;
-  logic  [15:0] p4_w;
-  meta_t        p4_meta_q;
-  cplx_t [ 1:0] p4_y_q;
-  logic         p4_clip_q;
+  // The read is issued as a sample enters p4, and its data is kept in case
+  // the pipeline stalls before p5 takes it.
+  logic              p4_fresh_q;  // table data of the p4 sample is on rwin_data_i
+  logic       [15:0] p4_w_hold_q;
+  logic       [15:0] p4_w;
+  lane_beat_t        p5_beat_q;
+  logic       [15:0] p5_w_q;
 
-  assign rwin_rd_en_o = advance && p3_valid_q;
-  assign rwin_addr_o = p3_meta_q.index;
-  assign rwin_bank_o = ctx_i[p3_meta_q.desc.slot].prof.rwin_bank;
+  assign rwin_rd_en_o = advance && taper_valid;
+  assign rwin_addr_o = taper_beat.index;
+  assign rwin_bank_o = ctx_i[taper_beat.desc.slot].prof.rwin_bank;
   assign p4_w = p4_fresh_q ? rwin_data_i : p4_w_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,54 +256,46 @@ module sgr_repair
   always_ff @(posedge clk_i) begin
     p4_w_hold_q <= p4_w;
     if (advance) begin
-      p4_meta_q <= p3_meta_q;
-      p4_y_q <= p3_y_q;
-      p4_clip_q <= p3_clip_q;
+      p5_beat_q <= p4_beat_q;
+      p5_w_q <= p4_w;
+      for (int k = 0; k < 2; k++) begin
+        p5_beat_q.sample[k].i <= sample_t'(round_prod(p4_prod_i_q[k]));
+        p5_beat_q.sample[k].q <= sample_t'(round_prod(p4_prod_q_q[k]));
+      end
     end
   end
 
   // WINDOW MULTIPLY
-  meta_t        p5_meta_q;
-  cplx_t [ 1:0] p5_y_q;
-  logic  [15:0] p5_w_q;
-  logic         p5_clip_q;
-  meta_t        p6_meta_q;
-  prod_t [ 1:0] p6_prod_i_q;
-  prod_t [ 1:0] p6_prod_q_q;
-  logic         p6_clip_q;
+  lane_beat_t       p6_beat_q;
+  prod_t      [1:0] p6_prod_i_q;
+  prod_t      [1:0] p6_prod_q_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      p5_meta_q <= p4_meta_q;
-      p5_y_q <= p4_y_q;
-      p5_w_q <= p4_w;
-      p5_clip_q <= p4_clip_q;
-      p6_meta_q <= p5_meta_q;
-      p6_clip_q <= p5_clip_q;
+      p6_beat_q <= p5_beat_q;
       for (int k = 0; k < 2; k++) begin
-        p6_prod_i_q[k] <= PROD_W'(p5_y_q[k].i) * $signed({1'b0, p5_w_q});
-        p6_prod_q_q[k] <= PROD_W'(p5_y_q[k].q) * $signed({1'b0, p5_w_q});
+        p6_prod_i_q[k] <= PROD_W'(p5_beat_q.sample[k].i) * $signed({1'b0, p5_w_q});
+        p6_prod_q_q[k] <= PROD_W'(p5_beat_q.sample[k].q) * $signed({1'b0, p5_w_q});
       end
     end
   end
 
   // ROUNDING AND SATURATION
-  meta_t       p7_meta_q;
-  cplx_t [1:0] p7_z_q;
-  logic        p7_clip_q;
+  lane_beat_t p7_beat_q;
+  logic       p7_clip_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       logic clip;
-      clip = p6_clip_q;
-      p7_meta_q <= p6_meta_q;
+      clip = 1'b0;
+      p7_beat_q <= p6_beat_q;
       for (int k = 0; k < 2; k++) begin
         logic signed [PROD_W-1:0] ri;
         logic signed [PROD_W-1:0] rq;
         ri = round_prod(p6_prod_i_q[k]);
         rq = round_prod(p6_prod_q_q[k]);
-        p7_z_q[k].i <= sat16(ri);
-        p7_z_q[k].q <= sat16(rq);
+        p7_beat_q.sample[k].i <= sat16(ri);
+        p7_beat_q.sample[k].q <= sat16(rq);
         clip = clip | clips16(ri) | clips16(rq);
       end
       p7_clip_q <= clip;
@@ -253,19 +310,15 @@ module sgr_repair
   logic       skid_ready;
 
   always_comb begin
-    p7_beat.desc = p7_meta_q.desc;
-    p7_beat.desc.err.range_overflow = p7_meta_q.desc.err.range_overflow || p7_clip_q || sticky_q;
-    p7_beat.pair = p7_meta_q.pair;
-    p7_beat.index = p7_meta_q.index;
-    p7_beat.last = p7_meta_q.last;
-    p7_beat.sample = p7_z_q;
+    p7_beat = p7_beat_q;
+    p7_beat.desc.err.range_overflow = p7_beat_q.desc.err.range_overflow || p7_clip_q || sticky_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sticky_q <= 1'b0;
     end else if (advance && p7_valid_q) begin
-      sticky_q <= p7_meta_q.last ? 1'b0 : p7_beat.desc.err.range_overflow;
+      sticky_q <= p7_beat_q.last ? 1'b0 : p7_beat.desc.err.range_overflow;
     end
   end
 
@@ -284,11 +337,47 @@ module sgr_repair
     .out_data_o (out_o)
   );
 
+  // FRAME COUNTS
+  // The counts are final once the detector has decided the frame's last
+  // sample, and are given when that sample leaves the unit.
+  logic          count_held_q;
+  repair_count_t count_held_data_q;
+  logic          frame_leaves;
+  logic          count_valid_q;
+  repair_count_t count_q;
+
+  assign frame_leaves = out_valid_o && out_ready_i && out_o.last && out_o.desc.last_chirp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_held_q <= 1'b0;
+      count_held_data_q <= '0;
+      count_valid_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      if (count_ready) begin
+        count_held_q <= 1'b1;
+        count_held_data_q <= count_ready_data;
+      end else if (frame_leaves) begin
+        count_held_q <= 1'b0;
+      end
+      count_valid_q <= frame_leaves;
+      if (frame_leaves) begin
+        count_q <= count_held_data_q;
+      end
+    end
+  end
+
+  assign repair_count_valid_o = count_valid_q;
+  assign repair_count_o = count_q;
+
   // CHECKS
   `SGR_ASSERT(in_held, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i.sample) && $stable
                        (in_i.index) && $stable(in_i.pair))
   `SGR_ASSERT(out_held, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `SGR_ASSERT(window_read_once, rwin_rd_en_o |=> p4_valid_q)
+  `SGR_ASSERT(counts_before_frame_leaves, frame_leaves |-> count_held_q)
+  `SGR_ASSERT(counts_taken_in_order, count_ready |-> !count_held_q || frame_leaves)
   `SGR_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `SGR_ASSERT_KNOWN(in_ready_known, in_ready_o)
 

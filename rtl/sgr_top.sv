@@ -229,19 +229,21 @@ module sgr_top
   );
 
   sgr_repair u_repair (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .ctx_i       (ctx),
-    .in_valid_i  (pair_valid),
-    .in_ready_o  (pair_ready),
-    .in_i        (pair_beat),
-    .out_valid_o (lane_valid),
-    .out_ready_i (lane_ready),
-    .out_o       (lane_beat),
-    .rwin_rd_en_o(rwin_rd_en),
-    .rwin_bank_o (rwin_bank),
-    .rwin_addr_o (rwin_addr),
-    .rwin_data_i (rwin_data)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .ctx_i               (ctx),
+    .in_valid_i          (pair_valid),
+    .in_ready_o          (pair_ready),
+    .in_i                (pair_beat),
+    .out_valid_o         (lane_valid),
+    .out_ready_i         (lane_ready),
+    .out_o               (lane_beat),
+    .rwin_rd_en_o        (rwin_rd_en),
+    .rwin_bank_o         (rwin_bank),
+    .rwin_addr_o         (rwin_addr),
+    .rwin_data_i         (rwin_data),
+    .repair_count_valid_o(repair_count_valid),
+    .repair_count_o      (repair_count)
   );
 
   sgr_range_fft u_range_fft (
