@@ -29,7 +29,7 @@ Units
      - one beat per cycle per port
    * - repair and window
      - ``sgr_repair``
-     - DC removal, interference repair (place kept, not built), range window
+     - DC removal, burst detection, raised-cosine taper, per-channel repair state, range window
      - two samples per cycle
    * - range FFT
      - ``sgr_range_fft``
@@ -77,7 +77,13 @@ Front end
 
 Ingress registers every port, checks chirp and frame markers against the profile and writes each port's beats into its own bank of the current chirp-buffer half. A chirp is handed on when every port has closed it. The buffer is then read one channel pair at a time, at one sample index per cycle. With both halves busy, a new chirp start is an overflow and aborts the frame. We keep a valid count per half, so the zero fill of a short chirp comes from logic and never from stale RAM.
 
-Repair and window removes the chirp mean, which ingress summed while the chirp arrived, and multiplies by the range window. The interference detector and taper will sit between these two steps with a lookahead delay.
+Repair and window removes the chirp mean, which ingress summed while the chirp arrived, repairs interference bursts and multiplies by the range window. It works on both channels of a pair at one sample index per cycle and never holds back ingress except on backpressure from the range FFT.
+
+The burst detector runs one envelope loop per lane. The product ``repair_thresh * m`` is formed a stage ahead, so the loop holds only a carry-save row, one 28-bit adder, the hit compare and the mode update. A channel's state (envelope, mode, burst length, trailing taper position) is written to a small state memory after its sample ``N - 1`` and read back before its next sample 0. Because a chirp is read out one pair after another, that read comes at least ``(NUM_PAIRS - 1) * N`` cycles after the write of the same channel, so the two never meet.
+
+The leading taper needs to know, for every sample, whether one of the next ``K`` samples of its chirp is zeroed. Decided samples therefore wait in a lookahead queue of ``REPAIR_TAPER_MAX + 1`` entries. The oldest entry leaves once ``K`` samples follow it or the chirp's last sample has arrived, so the delay is ``K`` samples and a chirp drains without waiting for the next one. A larger ``K`` in the next frame only opens a gap at the output, while the input keeps one pair per cycle. The queue is kept in flops, because with ``K`` at 0 an entry leaves the cycle after it arrives. A prefix OR over the zero flags ahead finds the nearest zeroed sample, and since the taper gain rises with the distance, the nearer of the leading and trailing runs gives the gain. That distance addresses the generated taper table.
+
+The repair gain multiply comes ahead of the window multiply. The run and zeroed-sample counts are added as samples are decided, restarted with each new frame, and handed to control when the frame's last sample leaves the unit.
 
 The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-feedback stages with a trailing radix-2 stage for odd powers of two. Stages that the current size does not need are bypassed. The output leaves in bit-reversed order with its natural bin index, and the cube writer writes it straight into the tile buffer at natural order, so no reorder memory is needed.
 

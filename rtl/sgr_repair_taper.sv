@@ -67,17 +67,17 @@ module sgr_repair_taper
   // chirp's sample N - 1 has arrived. With K at 0 a sample leaves the cycle
   // after it arrives, so the queue is kept in flops rather than in a RAM
   // whose registered read would add its latency to every chirp.
-  logic       [COUNT_W-1:0]                   count_q;
-  lane_beat_t                                 beat_q       [DEPTH];
-  logic       [        1:0][REPAIR_POS_W-1:0] trail_q      [DEPTH];
-  logic       [  DEPTH-1:0][             1:0] zero_q;
-  logic       [  DEPTH-1:0]                   first_q;
-  logic       [  DEPTH-1:0]                   last_q;
-  pos_t                                       head_taper;
-  logic                                       release_head;
-  logic                                       push;
-  logic                                       pop;
-  logic       [COUNT_W-1:0]                   write_pos;
+  logic       [COUNT_W-1:0]                        count_q;
+  lane_beat_t [  DEPTH-1:0]                        beat_q;
+  logic       [  DEPTH-1:0][1:0][REPAIR_POS_W-1:0] trail_q;
+  logic       [  DEPTH-1:0][1:0]                   zero_q;
+  logic       [  DEPTH-1:0]                        first_q;
+  logic       [  DEPTH-1:0]                        last_q;
+  pos_t                                            head_taper;
+  logic                                            release_head;
+  logic                                            push;
+  logic                                            pop;
+  logic       [COUNT_W-1:0]                        write_pos;
 
   assign head_taper = taper_of(ctx_i, beat_q[0].desc.slot);
   assign release_head = count_q != '0 && (32'(count_q) > 32'(head_taper) || last_q != '0);
