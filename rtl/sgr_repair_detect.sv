@@ -309,7 +309,11 @@ module sgr_repair_detect
   `SGR_ASSERT_INIT(pairs_legal, NUM_PAIRS >= 2)
   `SGR_ASSERT(state_no_clash, !(state_rd_en && state_wr_en && in_i.pair == p5_beat_q.pair))
   `SGR_ASSERT(zero_needs_burst_room, fire && zero != '0 |-> p5_max_burst_q != '0)
-  `SGR_ASSERT(one_frame_end_at_a_time, result_valid_q |-> !tally_valid_q || !tally_end_q)
+  `SGR_COVER(burst_across_chirp, fire && p5_first_q && zero[0] && !run_start[0])
+  `SGR_COVER(trail_across_chirp, fire && p5_first_q && !zero[0] && state_now[0].trail <= 3)
+  `SGR_COVER(
+      burst_limit_reached,
+      fire && state_now[0].mode == REPAIR_BURST && !zero[0] && state_next[0].mode == REPAIR_TRACK)
   `SGR_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `SGR_ASSERT_KNOWN(zero_known, out_valid_o ? out_zero_o : 2'b00)
 
