@@ -83,9 +83,7 @@ class RepairState:
         if not profile.repair_en:
             self.valid[rows] = False
             return ChirpRepair(np.full((count, n), GAIN_ONE, dtype=np.int64), np.zeros((count, n), dtype=bool), 0, 0)
-        taper = int(profile.repair_taper)
-        if taper > TAPER_MAX:
-            raise ValueError(f"repair_taper {taper} is past {TAPER_MAX}")
+        taper = min(int(profile.repair_taper), TAPER_MAX)
         limit = int(profile.repair_max_burst)
         mag = magnitude(y_re, y_im)
         scaled = int(profile.repair_thresh) * mag
