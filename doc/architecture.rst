@@ -49,7 +49,7 @@ Units
      - four samples per cycle
    * - CFAR
      - ``sgr_cfar``
-     - row window, CA in Doppler with wrap
+     - row memory, CA/GO/SO Doppler test with wrap, ordered-statistic range test, local-peak test
      - one cell per 8 cycles or better
    * - detection list
      - ``sgr_det_list``
@@ -93,7 +93,32 @@ Back end
 
 The Doppler engine rotates three plane buffers through fill, compute and write-back. Compute reads row ``l`` for four channels at once, so four FFT lanes run in lockstep without a transpose, and writes each result back in place at row ``d``, which it has already read. The four lanes emit the same bin in the same cycle, so the power accumulator adds four squared magnitudes into one entry, and the same entry comes back only every ``L`` cycles. After the last channel group the row is scaled, saturated, written to the power map and handed to CFAR. The engine publishes a watermark, the count of leading planes whose write-back and power row have all returned their B responses.
 
-CFAR keeps the rows it needs for the range window in a row memory sized for ``2 * (Gr + Tr) + 1`` rows of ``LOOPS_MAX`` words and decides the Doppler test as rows arrive. Detections go into the detection list, which keeps the first ``LIST_DEPTH`` of each frame in order and counts the rest.
+CFAR keeps the power rows it needs in a row memory of 42 slots with one bank per slot. A bank holds one row as 128 words of 64 bits, cell ``2w`` in the low half of word ``w`` and cell ``2w+1`` in the high half. Rows take the slots in turn and carry on across frame boundaries. Deciding row ``r`` needs rows ``r - M`` to ``r + M`` with ``M = max(Gr + Tr, 1)``, at most 41 rows, so the 42nd slot takes the arriving row while ``r`` is decided. A cell is accepted only when its slot holds no row that a decision still needs, otherwise ``pow_ready_o`` is low. Row ``r`` is started once rows up to ``min(r + M, N - 1)`` are complete.
+
+The writer pairs an even cell with the odd cell after it and writes the word in one cycle. All banks share one read address register, and each bank has its own read enable register, so the row memory has two kinds of read:
+
+- A column read enables every bank at word ``w`` and returns cells ``2w`` and ``2w+1`` of all 42 slots two cycles later.
+- A row read enables one bank. An 84-to-1 multiplexer, with its slot and half select registered, puts one cell into a register three cycles after the read is issued.
+
+A column read wins the address register, and a row read waits for the next cycle. The write address, data and per-bank write enables are registered in the same way, so no logic sits between a register and a macro pin.
+
+The range test runs in two selection lanes, one for the even and one for the odd cell of a column read. A lane loads the 42 values of its cell, a mask of the slots that hold a training row of ``r`` on a side that is used, and the rank (``cfar_os_k`` with both sides, ``(cfar_os_k + 1) >> 1`` with one). It then finds the ``k``-th smallest masked value by radix selection, three bits per cycle from the top of the value extended to 33 bits:
+
+- for each digit value ``v`` from 0 to 6 it counts the masked values whose digit is at most ``v``;
+- the digit of ``X`` is the number of those counts that are below ``k``;
+- ``k`` is reduced by the count of values with a smaller digit, and the mask keeps only the values with the chosen digit.
+
+After 11 cycles the digits are ``X``. Equal values each keep their own rank, so ties need no extra rule. The lane compares slots in physical order, so nothing is rotated by the slot of ``r``, and the mask is formed once per row. The longest path of a step is a 42-input population count, a 6-bit compare and an 8-way select. The next column read is issued two cycles before the lanes finish, so they reload without a gap. The lanes run whether or not the range test is enabled, so the timing does not depend on the profile.
+
+The row unit handles the Doppler and local-peak tests through row reads. At the start of a row it reads the ``2 * Td`` training cells of cell 0 and the words ``L/2 - 1`` and 0 of rows ``r - 1``, ``r`` and ``r + 1``. For each word ``w`` it then reads word ``w + 1`` of the same three rows, which slides a window of three words per row, and for each cell the four cells that enter and leave the two training sums. Every read carries a tag through the read pipeline, and a cell is emitted, with its power, ``SL``, ``SR`` and the local-peak result, when the read after its last update returns, so an emit takes no read cycle. Neighbour rows outside the frame are read anyway and ignored.
+
+A join takes one cell from the row unit and one ``X`` from the lanes, both in cell order, and runs a three-stage threshold pipeline: the products with ``cfar_alpha_d`` and ``cfar_alpha_r`` in partial products, their sums, then the compares and the noise estimate. The frame tokens go through the same pipeline, so they stay in order with the entries. The join issues only while the 8-entry output FIFO has room for everything in the pipeline, so backpressure from the detection list stalls CFAR and never drops an entry. Every entry and token carries its frame number and slot, and each stage reads the profile of that slot.
+
+Both units start a row together, after both have issued every read of the previous row. Per word of two cells the lanes need 11 cycles and the row port 12 (three window reads, eight training-sum reads and the column read). A row adds ``2 * Td + 6`` reads and about 8 cycles of pipeline. At ``L = 256`` and ``Td = 16`` a row therefore takes about 128 x 12 + 46 = 1,582 cycles, 6.2 cycles per cell, and at ``L = 64`` about 6.7 cycles per cell. A row of 256 cells arrives every 3,072 cycles at ``NUM_RX = 4``.
+
+Frames overlap in the row memory. At most two frames are queued there: the one under decision and the one arriving. Because slots carry on across the boundary, the rows of frame n+1 go into the slots that the decisions of frame n free. At most 41 slots are needed by frame n, so the first row of frame n+1 is accepted at once and one more for every row of frame n decided.
+
+Detections go into the detection list, which keeps the first ``LIST_DEPTH`` of each frame in order and counts the rest.
 
 The angle engine reads each detection's snapshot only when the watermark of its frame has passed its range bin. The snapshot lands by address in a double-buffered snapshot buffer, and only after its last beat does the engine walk it in ascending channel order, calibrating each channel and writing it to its grid cell, so the highest channel wins a shared cell whatever the return order was. The 64-point azimuth and 16-point elevation transforms use the shared FFT lane. Two peaks are found with quadratic interpolation, using a short iterative divider.
 
@@ -131,7 +156,7 @@ Memories
      - per lane, up to ``RANGE_MAX / 2`` samples in the first stage
      - none
    * - CFAR row memory
-     - ``2 * (Gr + Tr) + 1`` rows of ``LOOPS_MAX`` words
+     - 42 banks (row slots) of 128 words of 64 bits, two cells per word, 1R1W, one ``fakeregfile_128x64`` each, 42 macros in all
      - none
    * - detection list
      - ``LIST_DEPTH`` entries, 1R1W
@@ -163,7 +188,7 @@ At the full profile (``N = 512``, ``L = 128``, 192 virtual channels, 20 us chirp
    * - Doppler for a frame
      - 512 x 6,144 cycles = 8.7 ms
    * - CFAR
-     - 128 cells per row at 8 cycles, 1,024 of 6,144 cycles
+     - 64 words per row at 12 cycles plus 46, about 814 of 6,144 cycles
    * - angle
      - 512 cycles per detection, 4,096 detections in 5.8 ms
    * - last record after last chirp
