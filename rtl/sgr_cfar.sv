@@ -4,7 +4,7 @@ module sgr_cfar
 (
   input  logic              clk_i,
   input  logic              rst_ni,
-  input  frame_ctx_t [1:0]  ctx_i,
+  input  frame_ctx_t  [1:0] ctx_i,
   // POWER CELLS
   input  logic              pow_valid_i,
   output logic              pow_ready_o,
@@ -19,443 +19,524 @@ module sgr_cfar
 
   localparam int unsigned GUARD_MAX = 4;
   localparam int unsigned TRAIN_MAX = 16;
-  localparam int unsigned ROWS = 2 * (GUARD_MAX + TRAIN_MAX) + 1;  // row window
-  localparam int unsigned SLOT_W = $clog2(ROWS);
-  localparam int unsigned ROW_ADDR_W = SLOT_W + LOOP_W;
-  localparam int unsigned TRAIN_SUM_W = POWER_W + $clog2(TRAIN_MAX) + 1;  // 2 * TRAIN_MAX cells
-  localparam int unsigned PROD_W = TRAIN_SUM_W + 16;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned SLOTS = 2 * (GUARD_MAX + TRAIN_MAX) + 2;  // 41-row window and the arriving row
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned WORD_W = $clog2(LOOPS_MAX / 2);
+  localparam int unsigned RANK_W = $clog2(SLOTS + 1);
+  localparam int unsigned SEQ_W = RANGE_W + 2;  // row sequence numbers across frames
   localparam int unsigned ROWS_W = RANGE_W + 1;
+  localparam int unsigned TSUM_W = POWER_W + 4;
+  localparam int unsigned ALPHA_W = 16;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FRAME_QUEUE = 2;
 
-  typedef enum logic [2:0] {
-    DECIDE_IDLE,
-    DECIDE_START,
-    DECIDE_INIT,
-    DECIDE_CELL,
-    DECIDE_NEXT_ROW,
-    DECIDE_END
-  } decide_state_e;
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic               slot;
+    logic [SEQ_W-1:0]   base_seq;   // sequence number of row 0
+    logic [SLOT_W-1:0]  base_slot;  // row slot of row 0
+  } frame_info_t;
 
-  // Reads of the row memory, tagged with what the returned word is for
-  typedef enum logic [2:0] {
-    OP_NONE,
-    OP_INIT_LEFT,
-    OP_INIT_RIGHT,
-    OP_CELL,
-    OP_LEFT_ADD,
-    OP_LEFT_SUB,
-    OP_RIGHT_ADD,
-    OP_RIGHT_SUB
-  } read_op_e;
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_PREP,
+    SEQ_WAIT,
+    SEQ_RUN
+  } seq_state_e;
 
-  // FRAME UNDER DECISION
-  logic               frame_active_q;
-  logic               frame_slot_q;
-  logic [FRAME_W-1:0] frame_num_q;
-  // Only the size and CFAR fields of the profile are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  profile_t           prof;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ROWS_W-1:0]  range_size;
-  logic [LOOP_W:0]    loops;
-  logic [LOOP_W-1:0]  loop_mask;
-  logic [5:0]         decide_lag;  // rows past a row before it is decided
-
-  assign prof       = ctx_i[frame_slot_q].prof;
-  assign range_size = ROWS_W'(1) << prof.n_log2;
-  assign loops      = (LOOP_W + 1)'(1) << prof.l_log2;
-  assign loop_mask  = LOOP_W'(loops - 1'b1);
-  assign decide_lag = 6'(prof.cfar_gr) + 6'(prof.cfar_tr);
-
-  // INPUT SIDE
-  logic               in_first_cell;
-  logic               in_fire;
-  logic [ROWS_W-1:0]  rows_in_q;  // complete rows stored this frame
-  logic [SLOT_W-1:0]  wr_slot_q;
-  logic [ROWS_W-1:0]  decide_row_q;
-  logic [SLOT_W-1:0]  rd_slot_q;
-  logic               row_room;
-  logic               last_row_in_q;
+  // WRITER
+  // Every row gets the next sequence number and slot, across frames, so the
+  // rows of a new frame go into the slots that the old frame has released.
+  logic [ SEQ_W-1:0] wr_seq_q;
+  logic [SLOT_W-1:0] wr_slot_q;
+  logic [ SEQ_W-1:0] free_seq_q;  // oldest row still needed
+  logic              in_first_cell;
+  logic              slot_free;
+  logic              in_fire;
+  logic              frame_push;
+  logic              frame_in_ready;
 
   assign in_first_cell = (pow_i.range == '0) && (pow_i.doppler == '0);
-  assign row_room      = (rows_in_q - decide_row_q) < ROWS_W'(ROWS);
-  assign pow_ready_o   = in_first_cell ? !frame_active_q : (frame_active_q && row_room);
+  assign slot_free     = (wr_seq_q - free_seq_q) < SEQ_W'(SLOTS);
+  assign pow_ready_o   = slot_free && (!in_first_cell || frame_in_ready);
   assign in_fire       = pow_valid_i && pow_ready_o;
+  assign frame_push    = in_fire && in_first_cell;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rows_in_q     <= '0;
-      wr_slot_q     <= '0;
-      last_row_in_q <= 1'b0;
+      wr_seq_q  <= '0;
+      wr_slot_q <= '0;
+    end else if (in_fire && pow_i.last_bin) begin
+      wr_seq_q  <= wr_seq_q + 1'b1;
+      wr_slot_q <= (32'(wr_slot_q) == SLOTS - 1) ? '0 : wr_slot_q + 1'b1;
+    end
+  end
+
+  // Cells of a row arrive in Doppler order, which the word pairing relies on
+  logic [LOOP_W-1:0] next_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_cell_q <= '0;
     end else if (in_fire) begin
-      if (in_first_cell) begin
-        rows_in_q     <= '0;
-        wr_slot_q     <= '0;
-        last_row_in_q <= 1'b0;
-      end
-      if (pow_i.last_bin) begin
-        rows_in_q     <= (in_first_cell ? ROWS_W'(0) : rows_in_q) + 1'b1;
-        wr_slot_q     <= (wr_slot_q == SLOT_W'(ROWS - 1)) ? '0 : wr_slot_q + 1'b1;
-        last_row_in_q <= pow_i.last_row;
-      end
+      next_cell_q <= pow_i.last_bin ? '0 : pow_i.doppler + 1'b1;
+    end
+  end
+
+  // FRAME QUEUE
+  frame_info_t frame_in;
+  frame_info_t head;
+  logic        head_valid;
+  logic        head_pop;
+
+  assign frame_in = '{
+          frame: pow_i.frame,
+          slot: pow_i.slot,
+          base_seq: wr_seq_q,
+          base_slot: wr_slot_q
+      };
+
+  sgr_fifo #(
+    .WIDTH($bits(frame_info_t)),
+    .DEPTH(FRAME_QUEUE)
+  ) u_frames (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (frame_push),
+    .in_ready_o (frame_in_ready),
+    .in_data_i  (frame_in),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head),
+    .count_o    ()
+  );
+
+  // ROW SEQUENCER
+  // Only the size and CFAR fields of the profile are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  profile_t              prof;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [ROWS_W-1:0] range_size;
+  logic     [  LOOP_W:0] loops;
+  logic     [       5:0] margin;  // rows needed on each side of the row under decision
+  logic     [       5:0] reach;  // guard and training rows on one side
+
+  assign prof       = ctx_i[head.slot].prof;
+  assign range_size = ROWS_W'(1) << prof.n_log2;
+  assign loops      = (LOOP_W + 1)'(1) << prof.l_log2;
+  assign reach      = 6'(prof.cfar_gr) + 6'(prof.cfar_tr);
+  assign margin     = (reach == '0) ? 6'd1 : reach;
+
+  seq_state_e               seq_q;
+  logic       [RANGE_W-1:0] row_q;
+  logic       [ SLOT_W-1:0] row_slot_q;
+  logic                     lanes_idle;
+  logic                     local_idle;
+  logic                     row_start;
+  logic                     row_done;
+  logic       [  SEQ_W-1:0] rows_in;
+
+  // ROW PARAMETERS, SET IN SEQ_PREP
+  logic       [ SLOT_W-1:0] slot_prev_q;
+  logic       [ SLOT_W-1:0] slot_next_q;
+  logic       [  SLOTS-1:0] train_mask_q;
+  logic       [ RANK_W-1:0] rank_q;
+  logic                     prev_valid_q;
+  logic                     next_valid_q;
+  logic                     first_row_q;
+  logic                     last_row_q;
+  logic       [ ROWS_W-1:0] rows_needed_q;
+  logic       [ LOOP_W-1:0] loop_mask_q;
+  logic       [   WORD_W:0] words_q;
+  logic       [        2:0] guard_q;
+  logic       [        4:0] train_q;
+
+  logic       [  SLOTS-1:0] train_mask;
+  logic                     lead_used;
+  logic                     trail_used;
+  logic       [ ROWS_W-1:0] row_reach;
+
+  assign row_reach  = ROWS_W'(row_q) + ROWS_W'(reach);
+  assign lead_used  = (ROWS_W'(row_q) >= ROWS_W'(reach));
+  assign trail_used = (row_reach < range_size);
+
+  // Slot s holds row r + o with o = (s - slot of r) mod SLOTS, or row
+  // r - (SLOTS - o) for the slots behind r.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      logic [SLOT_W-1:0] ahead;
+      logic [SLOT_W-1:0] behind;
+      ahead  = (slot >= 32'(row_slot_q)) ? SLOT_W'(slot - 32'(row_slot_q))
+                                          : SLOT_W'(slot + SLOTS - 32'(row_slot_q));
+      behind = SLOT_W'(SLOTS) - ahead;
+      train_mask[slot] = (trail_used && (6'(ahead) > 6'(prof.cfar_gr)) && (6'(ahead) <= reach))
+                      || (lead_used && (ahead != '0) && (6'(behind) > 6'(prof.cfar_gr))
+                          && (6'(behind) <= reach));
+    end
+  end
+
+  assign rows_in = wr_seq_q - head.base_seq;
+  assign row_start  = (seq_q == SEQ_WAIT) && lanes_idle && local_idle
+                   && (SEQ_W'(rows_needed_q) <= rows_in);
+  assign row_done = (seq_q == SEQ_RUN) && lanes_idle && local_idle;
+  assign head_pop = row_done && last_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q         <= SEQ_IDLE;
+      row_q         <= '0;
+      row_slot_q    <= '0;
+      slot_prev_q   <= '0;
+      slot_next_q   <= '0;
+      train_mask_q  <= '0;
+      rank_q        <= '0;
+      prev_valid_q  <= 1'b0;
+      next_valid_q  <= 1'b0;
+      first_row_q   <= 1'b0;
+      last_row_q    <= 1'b0;
+      rows_needed_q <= '0;
+      loop_mask_q   <= '0;
+      words_q       <= '0;
+      guard_q       <= '0;
+      train_q       <= '0;
+    end else begin
+      unique case (seq_q)
+        SEQ_IDLE: begin
+          if (head_valid) begin
+            row_q      <= '0;
+            row_slot_q <= head.base_slot;
+            seq_q      <= SEQ_PREP;
+          end
+        end
+
+        SEQ_PREP: begin
+          slot_prev_q <= (row_slot_q == '0) ? SLOT_W'(SLOTS - 1) : row_slot_q - 1'b1;
+          slot_next_q <= (32'(row_slot_q) == SLOTS - 1) ? '0 : row_slot_q + 1'b1;
+          train_mask_q <= train_mask;
+          rank_q        <= (lead_used && trail_used) ? RANK_W'(prof.cfar_os_k)
+                                                     : RANK_W'((7'(prof.cfar_os_k) + 1'b1) >> 1);
+          prev_valid_q <= (row_q != '0);
+          next_valid_q <= (ROWS_W'(row_q) + 1'b1 != range_size);
+          first_row_q <= (row_q == '0);
+          last_row_q <= (ROWS_W'(row_q) + 1'b1 == range_size);
+          rows_needed_q <= (ROWS_W'(row_q) + ROWS_W'(margin) + 1'b1 < range_size)
+                         ? ROWS_W'(row_q) + ROWS_W'(margin) + 1'b1 : range_size;
+          loop_mask_q <= LOOP_W'(loops - 1'b1);
+          words_q <= (WORD_W + 1)'(loops >> 1);
+          guard_q <= prof.cfar_gd;
+          train_q <= prof.cfar_td;
+          seq_q <= SEQ_WAIT;
+        end
+
+        SEQ_WAIT: begin
+          if (row_start) begin
+            seq_q <= SEQ_RUN;
+          end
+        end
+
+        default: begin
+          if (row_done) begin
+            if (last_row_q) begin
+              seq_q <= SEQ_IDLE;
+            end else begin
+              row_q      <= row_q + 1'b1;
+              row_slot_q <= slot_next_q;
+              seq_q      <= SEQ_PREP;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Rows older than r - margin of the frame under decision are free. The
+  // register delays the release by a cycle, which only makes it later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_seq_q <= '0;
+    end else if (!head_valid) begin
+      free_seq_q <= wr_seq_q;
+    end else if (seq_q == SEQ_IDLE) begin
+      free_seq_q <= head.base_seq;
+    end else begin
+      free_seq_q <= head.base_seq + ((row_q > RANGE_W'(margin)) ? SEQ_W'(row_q - RANGE_W'(margin)) : '0);
     end
   end
 
   // ROW MEMORY
-  logic                  rd_en;
-  logic [LOOP_W-1:0]     rd_index;
-  logic [POWER_W-1:0]    rd_data;
-  logic [ROW_ADDR_W-1:0] wr_addr;
+  logic                                        col_en;
+  logic [WORD_W-1:0]                           col_word;
+  logic [ SLOTS-1:0][        1:0][POWER_W-1:0] col_data;
+  logic                                        row_req;
+  logic [SLOT_W-1:0]                           row_slot;
+  logic [WORD_W-1:0]                           row_word;
+  logic [       1:0][POWER_W-1:0]              row_data;
 
-  assign wr_addr = {(in_first_cell ? SLOT_W'(0) : wr_slot_q), pow_i.doppler};
-
-  sgr_ram_1r1w #(
-    .WIDTH(POWER_W),
-    .DEPTH(ROWS * LOOPS_MAX)
+  sgr_cfar_rows #(
+    .SLOTS(SLOTS)
   ) u_rows (
-    .clk_i    (clk_i),
-    .rd_en_i  (rd_en),
-    .rd_addr_i({rd_slot_q, rd_index}),
-    .rd_data_o(rd_data),
-    .wr_en_i  (in_fire),
-    .wr_addr_i(wr_addr),
-    .wr_data_i(pow_i.power)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_valid_i(in_fire),
+    .wr_slot_i (wr_slot_q),
+    .wr_cell_i (pow_i.doppler),
+    .wr_power_i(pow_i.power),
+    .col_en_i  (col_en),
+    .col_word_i(col_word),
+    .col_data_o(col_data),
+    .row_en_i  (row_req && !col_en),
+    .row_slot_i(row_slot),
+    .row_word_i(row_word),
+    .row_data_o(row_data)
   );
 
-  // DECISION SEQUENCER
-  decide_state_e     state_q, state_d;
-  logic [LOOP_W-1:0] cell_q, cell_d;
-  logic [5:0]        step_q, step_d;  // read within the init run or the cell
-  logic              row_ready;
-  logic              token_push;
-  token_e            token_kind;
-  logic              out_room;
-  logic [2:0]        cells_in_flight_q;
-  logic              cell_issue;
-  logic              cell_retire;
-  read_op_e          op_issue;
-  read_op_e          op_return_q;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic [LOOP_W-1:0] train_span;
+  // RANGE TEST LANES
+  logic                    x_valid;
+  logic                    x_ready;
+  logic [1:0][POWER_W-1:0] x_pair;
 
-  assign row_ready = ((rows_in_q > decide_row_q + ROWS_W'(decide_lag)) || last_row_in_q)
-                  && (decide_row_q < rows_in_q);
-  assign out_room  = (32'(out_count) + 32'(cells_in_flight_q)) < (OUT_DEPTH - 1);
-  assign train_span = LOOP_W'(prof.cfar_gd) + LOOP_W'(prof.cfar_td);
+  sgr_cfar_lanes #(
+    .SLOTS(SLOTS)
+  ) u_lanes (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (row_start),
+    .words_i   (words_q),
+    .mask_i    (train_mask_q),
+    .rank_i    (rank_q),
+    .idle_o    (lanes_idle),
+    .col_en_o  (col_en),
+    .col_word_o(col_word),
+    .col_data_i(col_data),
+    .x_valid_o (x_valid),
+    .x_ready_i (x_ready),
+    .x_o       (x_pair)
+  );
 
+  // DOPPLER SUMS AND LOCAL PEAK
+  logic               cell_valid;
+  logic               cell_ready;
+  logic [FRAME_W-1:0] cell_frame;
+  logic               cell_slot;
+  logic [RANGE_W-1:0] cell_range;
+  logic [ LOOP_W-1:0] cell_doppler;
+  logic [POWER_W-1:0] cell_power;
+  logic [ TSUM_W-1:0] cell_left;
+  logic [ TSUM_W-1:0] cell_right;
+  logic               cell_peak;
+  logic               cell_first;
+  logic               cell_last;
+
+  sgr_cfar_local #(
+    .SLOTS(SLOTS)
+  ) u_local (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (row_start),
+    .slot_prev_i   (slot_prev_q),
+    .slot_centre_i (row_slot_q),
+    .slot_next_i   (slot_next_q),
+    .row_i         (row_q),
+    .frame_i       (head.frame),
+    .ctx_slot_i    (head.slot),
+    .prev_valid_i  (prev_valid_q),
+    .next_valid_i  (next_valid_q),
+    .first_row_i   (first_row_q),
+    .last_row_i    (last_row_q),
+    .loop_mask_i   (loop_mask_q),
+    .guard_i       (guard_q),
+    .train_i       (train_q),
+    .idle_o        (local_idle),
+    .rd_en_o       (row_req),
+    .rd_slot_o     (row_slot),
+    .rd_word_o     (row_word),
+    .rd_grant_i    (!col_en),
+    .rd_data_i     (row_data),
+    .cell_valid_o  (cell_valid),
+    .cell_ready_i  (cell_ready),
+    .cell_frame_o  (cell_frame),
+    .cell_slot_o   (cell_slot),
+    .cell_range_o  (cell_range),
+    .cell_doppler_o(cell_doppler),
+    .cell_power_o  (cell_power),
+    .cell_left_o   (cell_left),
+    .cell_right_o  (cell_right),
+    .cell_peak_o   (cell_peak),
+    .cell_first_o  (cell_first),
+    .cell_last_o   (cell_last)
+  );
+
+  // DECISION
+  logic                     dec_valid_q;
+  token_e                   dec_kind_q;
+  logic   [    FRAME_W-1:0] dec_frame_q;
+  logic                     dec_slot_q;
+  logic   [    RANGE_W-1:0] dec_range_q;
+  logic   [     LOOP_W-1:0] dec_doppler_q;
+  logic   [    POWER_W-1:0] dec_power_q;
+  logic   [     TSUM_W-1:0] dec_left_q;
+  logic   [     TSUM_W-1:0] dec_right_q;
+  logic   [    POWER_W-1:0] dec_x_q;
+  logic                     dec_peak_q;
+
+  logic   [OUT_COUNT_W-1:0] out_count;
+  logic   [            3:0] in_pipe;
+  logic                     pipe_room;
+  logic                     x_half_q;  // odd cell of the lane pair next
+  logic                     start_sent_q;
+  logic                     end_pending_q;
+  logic   [    FRAME_W-1:0] end_frame_q;
+  logic                     end_slot_q;
+  logic                     issue;
+  logic                     issue_cell;
+  token_e                   issue_kind;
+  logic   [    FRAME_W-1:0] issue_frame;
+  logic                     issue_slot;
+
+  logic                     est_valid;
+  logic                     prod_valid;
+  logic                     thr_valid;
+  logic                     out_push;
+
+  assign in_pipe = 4'(dec_valid_q) + 4'(est_valid) + 4'(prod_valid) + 4'(thr_valid) + 4'(out_push);
+  assign pipe_room = (32'(out_count) + 32'(in_pipe)) < OUT_DEPTH;
+
+  // Tokens go through the same pipeline as the cells, so a frame's START
+  // comes before its first entry and its END after its last.
   always_comb begin
-    state_d    = state_q;
-    cell_d     = cell_q;
-    step_d     = step_q;
-    rd_en      = 1'b0;
-    rd_index   = '0;
-    op_issue   = OP_NONE;
-    token_push = 1'b0;
-    token_kind = TOKEN_START;
-    cell_issue = 1'b0;
-
-    unique case (state_q)
-      DECIDE_IDLE: begin
-        if (frame_active_q && row_ready) begin
-          state_d = (decide_row_q == '0) ? DECIDE_START : DECIDE_INIT;
-          step_d  = '0;
-          cell_d  = '0;
-        end
-      end
-
-      DECIDE_START: begin
-        if (out_room && (cells_in_flight_q == '0)) begin
-          token_push = 1'b1;
-          token_kind = TOKEN_START;
-          state_d    = DECIDE_INIT;
-        end
-      end
-
-      // Training sums of cell 0, left side then right side
-      DECIDE_INIT: begin
-        if (!prof.cfar_doppler_en) begin
-          state_d = DECIDE_CELL;
-          step_d  = '0;
+    issue       = 1'b0;
+    issue_cell  = 1'b0;
+    issue_kind  = TOKEN_ENTRY;
+    issue_frame = cell_frame;
+    issue_slot  = cell_slot;
+    if (pipe_room) begin
+      if (end_pending_q) begin
+        issue       = 1'b1;
+        issue_kind  = TOKEN_END;
+        issue_frame = end_frame_q;
+        issue_slot  = end_slot_q;
+      end else if (cell_valid && x_valid) begin
+        issue = 1'b1;
+        if (cell_first && !start_sent_q) begin
+          issue_kind = TOKEN_START;
         end else begin
-          rd_en = 1'b1;
-          if (step_q < 6'(prof.cfar_td)) begin
-            rd_index = (LOOP_W'(0) - LOOP_W'(prof.cfar_gd) - LOOP_W'(step_q) - 1'b1) & loop_mask;
-            op_issue = OP_INIT_LEFT;
-          end else begin
-            rd_index = (LOOP_W'(prof.cfar_gd) + LOOP_W'(step_q) - LOOP_W'(prof.cfar_td) + 1'b1) & loop_mask;
-            op_issue = OP_INIT_RIGHT;
-          end
-          if (step_q == 6'(2 * prof.cfar_td - 1)) begin
-            state_d = DECIDE_CELL;
-            step_d  = '0;
-          end else begin
-            step_d = step_q + 1'b1;
-          end
+          issue_cell = 1'b1;
         end
-      end
-
-      // Cell power, then the four window updates for the next cell
-      DECIDE_CELL: begin
-        unique case (step_q[2:0])
-          3'd0: begin
-            if (out_room) begin
-              rd_en      = 1'b1;
-              rd_index   = cell_q;
-              op_issue   = OP_CELL;
-              cell_issue = 1'b1;
-              step_d     = prof.cfar_doppler_en ? 6'd1 : 6'd0;
-              if (!prof.cfar_doppler_en) begin
-                if (cell_q == loop_mask) begin
-                  state_d = DECIDE_NEXT_ROW;
-                end else begin
-                  cell_d = cell_q + 1'b1;
-                end
-              end
-            end
-          end
-          3'd1: begin
-            rd_en    = 1'b1;
-            rd_index = (cell_q - LOOP_W'(prof.cfar_gd)) & loop_mask;
-            op_issue = OP_LEFT_ADD;
-            step_d   = 6'd2;
-          end
-          3'd2: begin
-            rd_en    = 1'b1;
-            rd_index = (cell_q - LOOP_W'(train_span)) & loop_mask;
-            op_issue = OP_LEFT_SUB;
-            step_d   = 6'd3;
-          end
-          3'd3: begin
-            rd_en    = 1'b1;
-            rd_index = (cell_q + LOOP_W'(train_span) + 1'b1) & loop_mask;
-            op_issue = OP_RIGHT_ADD;
-            step_d   = 6'd4;
-          end
-          default: begin
-            rd_en    = 1'b1;
-            rd_index = (cell_q + LOOP_W'(prof.cfar_gd) + 1'b1) & loop_mask;
-            op_issue = OP_RIGHT_SUB;
-            step_d   = 6'd0;
-            if (cell_q == loop_mask) begin
-              state_d = DECIDE_NEXT_ROW;
-            end else begin
-              cell_d = cell_q + 1'b1;
-            end
-          end
-        endcase
-      end
-
-      DECIDE_NEXT_ROW: begin
-        state_d = (decide_row_q + 1'b1 == range_size) ? DECIDE_END : DECIDE_IDLE;
-      end
-
-      DECIDE_END: begin
-        if (out_room && (cells_in_flight_q == '0)) begin
-          token_push = 1'b1;
-          token_kind = TOKEN_END;
-          state_d    = DECIDE_IDLE;
-        end
-      end
-
-      default: begin
-        state_d = DECIDE_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= DECIDE_IDLE;
-      cell_q         <= '0;
-      step_q         <= '0;
-      decide_row_q   <= '0;
-      rd_slot_q      <= '0;
-      op_return_q    <= OP_NONE;
-      frame_active_q <= 1'b0;
-      frame_slot_q   <= 1'b0;
-      frame_num_q    <= '0;
-    end else begin
-      state_q     <= state_d;
-      cell_q      <= cell_d;
-      step_q      <= step_d;
-      op_return_q <= op_issue;
-
-      if (state_q == DECIDE_NEXT_ROW) begin
-        decide_row_q <= decide_row_q + 1'b1;
-        rd_slot_q    <= (rd_slot_q == SLOT_W'(ROWS - 1)) ? '0 : rd_slot_q + 1'b1;
-      end
-
-      if (in_fire && in_first_cell) begin
-        frame_active_q <= 1'b1;
-        frame_slot_q   <= pow_i.slot;
-        frame_num_q    <= pow_i.frame;
-        decide_row_q   <= '0;
-        rd_slot_q      <= '0;
-      end else if (token_push && (token_kind == TOKEN_END)) begin
-        frame_active_q <= 1'b0;
       end
     end
   end
 
-  // TRAINING SUMS
-  logic [TRAIN_SUM_W-1:0] left_sum_q;
-  logic [TRAIN_SUM_W-1:0] right_sum_q;
+  assign cell_ready = issue_cell;
+  assign x_ready    = issue_cell && x_half_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_sum_q  <= '0;
-      right_sum_q <= '0;
-    end else begin
-      if ((state_q == DECIDE_IDLE) || (state_q == DECIDE_START)) begin
-        left_sum_q  <= '0;
-        right_sum_q <= '0;
-      end else begin
-        unique case (op_return_q)
-          OP_INIT_LEFT, OP_LEFT_ADD:   left_sum_q  <= left_sum_q + TRAIN_SUM_W'(rd_data);
-          OP_LEFT_SUB:                 left_sum_q  <= left_sum_q - TRAIN_SUM_W'(rd_data);
-          OP_INIT_RIGHT, OP_RIGHT_ADD: right_sum_q <= right_sum_q + TRAIN_SUM_W'(rd_data);
-          OP_RIGHT_SUB:                right_sum_q <= right_sum_q - TRAIN_SUM_W'(rd_data);
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  // THRESHOLD PIPELINE
-  // The 16 x 37 bit scale multiply is split into three partial products over two stages.
-  logic                 test_valid_q;
-  logic                 pass_all_q;
-  logic [POWER_W-1:0]   cell_power_q;
-  logic [TRAIN_SUM_W-1:0]     train_sum_q;
-  logic [LOOP_W-1:0]    cell_index_q;
-  logic [RANGE_W-1:0]   cell_range_q;
-  logic [LOOP_W-1:0]    return_cell_q;
-
-  logic                 prod_valid_q;
-  logic                 prod_pass_all_q;
-  logic [28:0]          part_low_q;
-  logic [28:0]          part_mid_q;
-  logic [26:0]          part_high_q;
-  logic [POWER_W-1:0]   prod_power_q;
-  logic [LOOP_W-1:0]    prod_cell_q;
-  logic [RANGE_W-1:0]   prod_range_q;
-
-  logic                 thr_valid_q;
-  logic                 thr_pass_all_q;
-  logic [PROD_W-9:0]    threshold_q;
-  logic [POWER_W-1:0]   thr_power_q;
-  logic [LOOP_W-1:0]    thr_cell_q;
-  logic [RANGE_W-1:0]   thr_range_q;
-
-  // The low bits of the product are below the threshold's binary point
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PROD_W-1:0]    product;
+  profile_t                 issue_prof;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 detect;
-  logic [POWER_W-1:0]   noise;
-  logic                 det_push;
+  logic                     dec_doppler_en_q;
+  logic                     dec_range_en_q;
+  logic                     dec_peak_en_q;
+  cfar_mode_e               dec_mode_q;
+  logic       [ALPHA_W-1:0] dec_alpha_d_q;
+  logic       [ALPHA_W-1:0] dec_alpha_r_q;
+
+  assign issue_prof = ctx_i[issue_slot].prof;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      return_cell_q <= '0;
-    end else if (cell_issue) begin
-      return_cell_q <= cell_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      test_valid_q    <= 1'b0;
-      pass_all_q      <= 1'b0;
-      cell_power_q    <= '0;
-      train_sum_q     <= '0;
-      cell_index_q    <= '0;
-      cell_range_q    <= '0;
-      prod_valid_q    <= 1'b0;
-      prod_pass_all_q <= 1'b0;
-      part_low_q      <= '0;
-      part_mid_q      <= '0;
-      part_high_q     <= '0;
-      prod_power_q    <= '0;
-      prod_cell_q     <= '0;
-      prod_range_q    <= '0;
-      thr_valid_q     <= 1'b0;
-      thr_pass_all_q  <= 1'b0;
-      threshold_q     <= '0;
-      thr_power_q     <= '0;
-      thr_cell_q      <= '0;
-      thr_range_q     <= '0;
+      x_half_q         <= 1'b0;
+      start_sent_q     <= 1'b0;
+      end_pending_q    <= 1'b0;
+      end_frame_q      <= '0;
+      end_slot_q       <= 1'b0;
+      dec_valid_q      <= 1'b0;
+      dec_kind_q       <= TOKEN_START;
+      dec_frame_q      <= '0;
+      dec_slot_q       <= 1'b0;
+      dec_range_q      <= '0;
+      dec_doppler_q    <= '0;
+      dec_power_q      <= '0;
+      dec_left_q       <= '0;
+      dec_right_q      <= '0;
+      dec_x_q          <= '0;
+      dec_peak_q       <= 1'b0;
+      dec_doppler_en_q <= 1'b0;
+      dec_range_en_q   <= 1'b0;
+      dec_peak_en_q    <= 1'b0;
+      dec_mode_q       <= CFAR_CA;
+      dec_alpha_d_q    <= '0;
+      dec_alpha_r_q    <= '0;
     end else begin
-      test_valid_q <= (op_return_q == OP_CELL);
-      if (op_return_q == OP_CELL) begin
-        pass_all_q   <= !prof.cfar_doppler_en;
-        cell_power_q <= rd_data;
-        train_sum_q  <= left_sum_q + right_sum_q;
-        cell_index_q <= return_cell_q;
-        cell_range_q <= RANGE_W'(decide_row_q);
+      if (issue && (issue_kind == TOKEN_START)) begin
+        start_sent_q <= 1'b1;
+      end
+      if (issue_cell) begin
+        x_half_q     <= !x_half_q;
+        start_sent_q <= 1'b0;
+        if (cell_last) begin
+          end_pending_q <= 1'b1;
+          end_frame_q   <= cell_frame;
+          end_slot_q    <= cell_slot;
+        end
+      end
+      if (issue && (issue_kind == TOKEN_END)) begin
+        end_pending_q <= 1'b0;
       end
 
-      prod_valid_q <= test_valid_q;
-      if (test_valid_q) begin
-        prod_pass_all_q <= pass_all_q;
-        part_low_q      <= prof.cfar_alpha_d * train_sum_q[12:0];
-        part_mid_q      <= prof.cfar_alpha_d * train_sum_q[25:13];
-        part_high_q     <= prof.cfar_alpha_d * train_sum_q[TRAIN_SUM_W-1:26];
-        prod_power_q    <= cell_power_q;
-        prod_cell_q     <= cell_index_q;
-        prod_range_q    <= cell_range_q;
-      end
-
-      thr_valid_q <= prod_valid_q;
-      if (prod_valid_q) begin
-        thr_pass_all_q <= prod_pass_all_q;
-        threshold_q    <= product[PROD_W-1:8];
-        thr_power_q    <= prod_power_q;
-        thr_cell_q     <= prod_cell_q;
-        thr_range_q    <= prod_range_q;
+      dec_valid_q <= issue;
+      if (issue) begin
+        dec_kind_q       <= issue_kind;
+        dec_frame_q      <= issue_frame;
+        dec_slot_q       <= issue_slot;
+        dec_range_q      <= cell_range;
+        dec_doppler_q    <= cell_doppler;
+        dec_power_q      <= cell_power;
+        dec_left_q       <= cell_left;
+        dec_right_q      <= cell_right;
+        dec_x_q          <= x_pair[x_half_q];
+        dec_peak_q       <= cell_peak;
+        dec_doppler_en_q <= issue_prof.cfar_doppler_en;
+        dec_range_en_q   <= issue_prof.cfar_range_en;
+        dec_peak_en_q    <= issue_prof.cfar_peak_en;
+        dec_mode_q       <= issue_prof.cfar_mode;
+        dec_alpha_d_q    <= issue_prof.cfar_alpha_d;
+        dec_alpha_r_q    <= issue_prof.cfar_alpha_r;
       end
     end
   end
 
-  assign product = PROD_W'(part_low_q) + (PROD_W'(part_mid_q) << 13) + (PROD_W'(part_high_q) << 26);
+  // THRESHOLDS
+  det_beat_t out_beat;
 
-  assign detect   = thr_pass_all_q || (PROD_W'(thr_power_q) > PROD_W'(threshold_q));
-  assign noise    = thr_pass_all_q ? '0
-                  : ((threshold_q >> POWER_W) != '0) ? {POWER_W{1'b1}} : threshold_q[POWER_W-1:0];
-  assign det_push = thr_valid_q && detect;
-
-  assign cell_retire = thr_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cells_in_flight_q <= '0;
-    end else begin
-      cells_in_flight_q <= cells_in_flight_q + 3'(cell_issue) - 3'(cell_retire);
-    end
-  end
+  sgr_cfar_threshold u_threshold (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (dec_valid_q),
+    .in_kind_i   (dec_kind_q),
+    .in_frame_i  (dec_frame_q),
+    .in_slot_i   (dec_slot_q),
+    .in_range_i  (dec_range_q),
+    .in_doppler_i(dec_doppler_q),
+    .in_power_i  (dec_power_q),
+    .in_left_i   (dec_left_q),
+    .in_right_i  (dec_right_q),
+    .in_x_i      (dec_x_q),
+    .in_peak_i   (dec_peak_q),
+    .doppler_en_i(dec_doppler_en_q),
+    .range_en_i  (dec_range_en_q),
+    .peak_en_i   (dec_peak_en_q),
+    .mode_i      (dec_mode_q),
+    .alpha_d_i   (dec_alpha_d_q),
+    .alpha_r_i   (dec_alpha_r_q),
+    .est_valid_o (est_valid),
+    .prod_valid_o(prod_valid),
+    .thr_valid_o (thr_valid),
+    .out_push_o  (out_push),
+    .out_beat_o  (out_beat)
+  );
 
   // OUTPUT FIFO
-  det_beat_t out_beat;
-  logic      out_push;
-  logic      out_in_ready;
-
-  always_comb begin
-    out_beat             = '0;
-    out_beat.frame       = frame_num_q;
-    out_beat.slot        = frame_slot_q;
-    if (det_push) begin
-      out_beat.kind        = TOKEN_ENTRY;
-      out_beat.det.range   = thr_range_q;
-      out_beat.det.doppler = thr_cell_q;
-      out_beat.det.power   = thr_power_q;
-      out_beat.det.noise   = noise;
-    end else begin
-      out_beat.kind = token_kind;
-    end
-  end
-
-  assign out_push = det_push || token_push;
+  logic out_in_ready;
 
   sgr_fifo #(
     .WIDTH($bits(det_beat_t)),
@@ -474,9 +555,14 @@ module sgr_cfar
 
   // ASSERTIONS
   `SGR_ASSERT(push_has_room, out_push |-> out_in_ready)
-  `SGR_ASSERT(one_push_source, !(det_push && token_push))
-  `SGR_ASSERT(cells_in_flight_bounded, cells_in_flight_q <= 3'(OUT_DEPTH))
-  `SGR_ASSERT(row_window_not_overrun, in_fire |-> (rows_in_q - decide_row_q) < ROWS_W'(ROWS))
+  `SGR_ASSERT(frame_queue_has_room, frame_push |-> frame_in_ready)
+  `SGR_ASSERT(lane_half_matches_cell, issue_cell |-> (x_half_q == cell_doppler[0]))
+  `SGR_ASSERT(cells_in_order, in_fire |-> (pow_i.doppler == next_cell_q))
+  `SGR_ASSERT(
+      rank_legal,
+      (row_start && ctx_i[head.slot].prof.cfar_range_en) |-> (rank_q != '0) && (32'(rank_q) <= $countones
+      (train_mask_q)))
+  `SGR_ASSERT(window_fits, row_start |-> 32'(margin) <= GUARD_MAX + TRAIN_MAX)
   `SGR_ASSERT(input_stable, (pow_valid_i && !pow_ready_o) |=> (pow_valid_i && $stable(pow_i)))
   `SGR_ASSERT(output_stable, (det_valid_o && !det_ready_i) |=> (det_valid_o && $stable(det_o)))
 

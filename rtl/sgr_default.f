@@ -24,6 +24,11 @@ rtl/sgr_doppler_planes.sv
 rtl/sgr_doppler_power.sv
 rtl/sgr_doppler_writer.sv
 rtl/sgr_doppler.sv
+rtl/sgr_cfar_rows.sv
+rtl/sgr_cfar_select.sv
+rtl/sgr_cfar_lanes.sv
+rtl/sgr_cfar_local.sv
+rtl/sgr_cfar_threshold.sv
 rtl/sgr_cfar.sv
 rtl/sgr_det_list.sv
 rtl/sgr_angle_azimuth.sv
