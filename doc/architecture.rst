@@ -98,7 +98,7 @@ CFAR keeps the power rows it needs in a row memory of 42 slots with one bank per
 The writer pairs an even cell with the odd cell after it and writes the word in one cycle. All banks share one read address register, and each bank has its own read enable register, so the row memory has two kinds of read:
 
 - A column read enables every bank at word ``w`` and returns cells ``2w`` and ``2w+1`` of all 42 slots two cycles later.
-- A row read enables one bank. An 84-to-1 multiplexer, with its slot and half select registered, puts one cell into a register three cycles after the read is issued.
+- A row read enables one bank. A 42-to-1 multiplexer of 64-bit words, with its slot select registered, puts the word into a register three cycles after the read is issued.
 
 A column read wins the address register, and a row read waits for the next cycle. The write address, data and per-bank write enables are registered in the same way, so no logic sits between a register and a macro pin.
 
@@ -112,7 +112,7 @@ After 11 cycles the digits are ``X``. Equal values each keep their own rank, so 
 
 The row unit handles the Doppler and local-peak tests through row reads. At the start of a row it reads the ``2 * Td`` training cells of cell 0 and the words ``L/2 - 1`` and 0 of rows ``r - 1``, ``r`` and ``r + 1``. For each word ``w`` it then reads word ``w + 1`` of the same three rows, which slides a window of three words per row, and for each cell the four cells that enter and leave the two training sums. Every read carries a tag through the read pipeline, and a cell is emitted, with its power, ``SL``, ``SR`` and the local-peak result, when the read after its last update returns, so an emit takes no read cycle. Neighbour rows outside the frame are read anyway and ignored.
 
-A join takes one cell from the row unit and one ``X`` from the lanes, both in cell order, and runs a three-stage threshold pipeline: the products with ``cfar_alpha_d`` and ``cfar_alpha_r`` in partial products, their sums, then the compares and the noise estimate. The frame tokens go through the same pipeline, so they stay in order with the entries. The join issues only while the 8-entry output FIFO has room for everything in the pipeline, so backpressure from the detection list stalls CFAR and never drops an entry. Every entry and token carries its frame number and slot, and each stage reads the profile of that slot.
+A join takes one cell from the row unit and one ``X`` from the lanes, both in cell order, and runs a four-stage threshold pipeline: the estimate ``S`` for the mode with the partial products of ``cfar_alpha_r * X``, the partial products of ``cfar_alpha_d * S`` with ``TR``, then ``TD``, then the compares and the noise estimate. The frame tokens go through the same pipeline, so they stay in order with the entries. The join issues only while the 8-entry output FIFO has room for everything in the pipeline, so backpressure from the detection list stalls CFAR and never drops an entry. Every entry and token carries its frame number and slot, and each stage reads the profile of that slot.
 
 Both units start a row together, after both have issued every read of the previous row. Per word of two cells the lanes need 11 cycles and the row port 12 (three window reads, eight training-sum reads and the column read). A row adds ``2 * Td + 6`` reads and about 8 cycles of pipeline. At ``L = 256`` and ``Td = 16`` a row therefore takes about 128 x 12 + 46 = 1,582 cycles, 6.2 cycles per cell, and at ``L = 64`` about 6.7 cycles per cell. A row of 256 cells arrives every 3,072 cycles at ``NUM_RX = 4``.
 
