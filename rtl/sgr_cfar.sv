@@ -48,6 +48,7 @@ module sgr_cfar
   // WRITER
   // Every row gets the next sequence number and slot, across frames, so the
   // rows of a new frame go into the slots that the old frame has released.
+  logic              running_q;  // low in reset, so no cell is taken then
   logic [ SEQ_W-1:0] wr_seq_q;
   logic [SLOT_W-1:0] wr_slot_q;
   logic [ SEQ_W-1:0] free_seq_q;  // oldest row still needed
@@ -59,9 +60,17 @@ module sgr_cfar
 
   assign in_first_cell = (pow_i.range == '0) && (pow_i.doppler == '0);
   assign slot_free     = (wr_seq_q - free_seq_q) < SEQ_W'(SLOTS);
-  assign pow_ready_o   = slot_free && (!in_first_cell || frame_in_ready);
+  assign pow_ready_o   = running_q && slot_free && (!in_first_cell || frame_in_ready);
   assign in_fire       = pow_valid_i && pow_ready_o;
   assign frame_push    = in_fire && in_first_cell;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
