@@ -110,7 +110,9 @@ The range test runs in two selection lanes, one for the even and one for the odd
 
 After 11 cycles the digits are ``X``. Equal values each keep their own rank, so ties need no extra rule. The lane compares slots in physical order, so nothing is rotated by the slot of ``r``, and the mask is formed once per row. The longest path of a step is a 42-input population count, a 6-bit compare and an 8-way select. The next column read is issued two cycles before the lanes finish, so they reload without a gap. The lanes run whether or not the range test is enabled, so the timing does not depend on the profile.
 
-The row unit handles the Doppler and local-peak tests through row reads. At the start of a row it reads the ``2 * Td`` training cells of cell 0 and the words ``L/2 - 1`` and 0 of rows ``r - 1``, ``r`` and ``r + 1``. For each word ``w`` it then reads word ``w + 1`` of the same three rows, which slides a window of three words per row, and for each cell the four cells that enter and leave the two training sums. Every read carries a tag through the read pipeline, and a cell is emitted, with its power, ``SL``, ``SR`` and the local-peak result, when the read after its last update returns, so an emit takes no read cycle. Neighbour rows outside the frame are read anyway and ignored.
+The lanes run about one cycle per word ahead of the row unit, so they hand each pair of ``X`` values to a 4-entry FIFO. A column read is issued only while that FIFO has room for every pair already in the lanes or in the read pipeline, so the lanes wait, with their values held, whenever the join falls behind.
+
+The row unit handles the Doppler and local-peak tests through row reads. At the start of a row it reads the ``2 * Td`` training cells of cell 0 and the words ``L/2 - 1`` and 0 of rows ``r - 1``, ``r`` and ``r + 1``. For each word ``w`` it then reads word ``w + 1`` of the same three rows, which slides a window of three words per row, and for each cell the four cells that enter and leave the two training sums. Every read carries a tag through the read pipeline, and a cell is emitted, with its power, ``SL``, ``SR`` and the local-peak result, when the read after its last update returns, so an emit takes no read cycle. Emitted cells go into a 4-entry FIFO, and a read that emits is issued only while that FIFO has room for every emit still in the read pipeline, so backpressure stops the row unit before a cell can be lost. Neighbour rows outside the frame are read anyway and ignored.
 
 A join takes one cell from the row unit and one ``X`` from the lanes, both in cell order, and runs a four-stage threshold pipeline: the estimate ``S`` for the mode with the partial products of ``cfar_alpha_r * X``, the partial products of ``cfar_alpha_d * S`` with ``TR``, then ``TD``, then the compares and the noise estimate. The frame tokens go through the same pipeline, so they stay in order with the entries. The join issues only while the 8-entry output FIFO has room for everything in the pipeline, so backpressure from the detection list stalls CFAR and never drops an entry. Every entry and token carries its frame number and slot, and each stage reads the profile of that slot.
 

@@ -96,3 +96,33 @@ Second review
      - high
      - Both ring pointers carry a wrap bit, and full and empty are defined from it in the specification.
      - Point-cloud unit test at the minimum ring size, with frames as large as the whole ring and several unread frames (``dv/unit/pcloud/pcloud_ring.f``).
+
+CFAR row memory and selection
+-----------------------------
+
+The CFAR row memory, selection lanes and row unit were reviewed in the same way before their RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - The lanes finish a word in 11 cycles and the row unit in 12, so by the end of a row of 256 cells the lanes are about 28 values ahead, and a column read reloads a lane whose ``X`` the join has not taken. Under backpressure the row unit also emits the cells of reads still in flight with nowhere to hold them.
+     - high
+     - The lanes write each pair of ``X`` values into a FIFO, and a column read is issued only while the FIFO has room for every pair in the lanes or in flight. The row unit issues a read that emits a cell only while its cell FIFO has room for every emit in flight.
+     - CFAR unit tests with random stalls on both sides and every test enabled (``dv/unit/cfar/cfar_modes.f``, ``dv/unit/cfar/cfar_modes_list64.f``), FIFO room assertions in ``sgr_cfar_lanes``, ``sgr_cfar_local`` and ``sgr_cfar``.
+   * - A Doppler window wider than the row (``2 * (Gd + Td) + 1 > L``) would count a cell twice.
+     - low
+     - None needed, because the profile check refuses such a frame.
+     - Profile check of the control unit (``sgr_ctrl_check``). No CFAR test drives such a profile.
+   * - A rank outside ``1`` to ``2 * Tr``, or outside the cells of the one side used near a range edge, has no ``k``-th value.
+     - low
+     - None needed, because the profile check bounds ``cfar_os_k`` and a side is used only when all its rows are in the frame, which makes ``(cfar_os_k + 1) >> 1`` at most ``Tr``.
+     - CFAR unit tests at ``k = 1``, ``k = 2 * Tr`` and the range edges (``dv/unit/cfar/cfar_modes.f``).
+   * - A plateau of two saturated cells could pass the local-peak test twice or not at all.
+     - low
+     - None needed, because the specification's tie rule (greater than every earlier neighbour, not less than every later one) passes exactly the earlier cell.
+     - CFAR unit tests with plateaus (``dv/unit/cfar/cfar_modes.f``).
