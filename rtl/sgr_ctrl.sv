@@ -33,6 +33,7 @@ module sgr_ctrl
   output frame_ctx_t [1:0]                               ctx_o,
   output err_flags_t [1:0]                               slot_err_o,
   output logic [1:0][31:0]                               slot_sat_o,
+  output logic [1:0][15:0] slot_runs_o,
   output logic [1:0]                                     dop_done_o,
   output logic [1:0][RANGE_W:0]                          wm_o,
   // FRONT END COMPLETION
@@ -55,6 +56,13 @@ module sgr_ctrl
   input  logic [NUM_ERR_SOURCES-1:0]                                     err_valid_i,
   input  logic [NUM_ERR_SOURCES-1:0]                                     err_slot_i,
   input  err_flags_t [NUM_ERR_SOURCES-1:0]                               err_flags_i,
+  input  logic list_overflow_i,
+  // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
+  output ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject_o,
+  input  ecc_event_t [NUM_ECC_MEMS-1:0] ecc_event_i,
+  // INTERFERENCE REPAIR COUNTS
+  input  logic repair_count_valid_i,
+  input  repair_count_t repair_count_i,
   // RING
   output addr_t                                          ring_base_o,
   output logic [31:0]                                    ring_size_o,
@@ -127,6 +135,35 @@ module sgr_ctrl
   logic [31:0]        table_rdata;
   logic               table_locked;
 
+  // STATUS REGISTERS
+  localparam int unsigned NUM_STATS = NUM_WR_CLIENTS + NUM_RD_CLIENTS;
+
+  logic [31:0]                      wdata;
+  logic                             err_clear;
+  logic                             err_enable_write;
+  logic                             irq_clear;
+  logic                             irq_enable_write;
+  logic                             stat_snapshot;
+  logic                             stat_clear;
+  logic                             ecc_inject_write;
+  logic [NUM_ECC_MEMS-1:0]          ecc_clear;
+  logic [31:0]                      err_status;
+  logic [31:0]                      err_enable;
+  logic [2:0]                       irq_status;
+  logic [2:0]                       irq_enable;
+  logic [31:0]                      ecc_inject;
+  logic [NUM_ECC_MEMS-1:0][31:0]    ecc_corrected;
+  logic [NUM_ECC_MEMS-1:0][31:0]    ecc_uncorrected;
+  logic [NUM_ECC_MEMS-1:0][31:0]    ecc_err_addr;
+  logic                             ecc_corrected_any;
+  logic                             ecc_double_any;
+  logic [NUM_STATS-1:0][31:0]       stat_beats;
+  logic [NUM_STATS-1:0][31:0]       stat_bursts;
+  logic [NUM_STATS-1:0][31:0]       stat_active;
+  logic [31:0]                      repair_bursts;
+  logic [31:0]                      repair_zeroed;
+  logic [1:0][FRAME_W-1:0]          slot_frame;
+
   assign idle = (slot_state[0] == SLOT_FREE) && (slot_state[1] == SLOT_FREE) && !ingress_busy_i
              && mem_idle_i;
 
@@ -142,7 +179,6 @@ module sgr_ctrl
     .prdata_o         (prdata_o),
     .pready_o         (pready_o),
     .pslverr_o        (pslverr_o),
-    .irq_o            (irq_o),
     .enable_o         (enable),
     .commit_o         (commit),
     .staging_o        (staging),
@@ -159,14 +195,9 @@ module sgr_ctrl
     .grant_i          (frame_grant_o),
     .grant_num_i      (frame_num_o),
     .refuse_i         (refuse),
-    .refuse_reason_i  (refuse_reason),
     .abort_i          (frame_abort_i),
     .done_i           (hdr_done_i),
     .done_frame_i     (done_frame),
-    .err_valid_i      (err_valid_i),
-    .err_flags_i      (err_flags_i),
-    .frame_end_i      (frame_end_i),
-    .frame_end_sat_i  (frame_end_sat_i),
     .ring_wr_ptr_i    (ring_wr_ptr_i),
     .ring_full_i      (ring_full_i),
     .ingress_busy_i   (ingress_busy_i),
@@ -178,9 +209,28 @@ module sgr_ctrl
     .mem_err_addr_i   (mem_err_addr_i),
     .dropped_beats_i  (dropped_beats_i),
     .excess_chirps_i  (excess_chirps_i),
-    .mem_stat_beats_i (mem_stat_beats_i),
-    .mem_stat_bursts_i(mem_stat_bursts_i),
-    .mem_stat_active_i(mem_stat_active_i),
+    .mem_stat_beats_i (stat_beats),
+    .mem_stat_bursts_i(stat_bursts),
+    .mem_stat_active_i(stat_active),
+    .repair_bursts_i  (repair_bursts),
+    .repair_zeroed_i  (repair_zeroed),
+    .err_status_i     (err_status),
+    .err_enable_i     (err_enable),
+    .irq_status_i     (irq_status),
+    .irq_enable_i     (irq_enable),
+    .ecc_inject_i     (ecc_inject),
+    .ecc_corrected_i  (ecc_corrected),
+    .ecc_uncorrected_i(ecc_uncorrected),
+    .ecc_err_addr_i   (ecc_err_addr),
+    .wdata_o          (wdata),
+    .err_clear_o      (err_clear),
+    .err_enable_write_o(err_enable_write),
+    .irq_clear_o      (irq_clear),
+    .irq_enable_write_o(irq_enable_write),
+    .stat_snapshot_o  (stat_snapshot),
+    .stat_clear_o     (stat_clear),
+    .ecc_inject_write_o(ecc_inject_write),
+    .ecc_clear_o      (ecc_clear),
     .table_en_o       (table_en),
     .table_write_o    (table_write),
     .table_id_o       (table_id),
@@ -189,6 +239,74 @@ module sgr_ctrl
     .table_wdata_o    (table_wdata),
     .table_rdata_i    (table_rdata),
     .table_locked_i   (table_locked)
+  );
+
+  sgr_ctrl_irq u_irq (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .err_clear_i       (err_clear),
+    .err_enable_write_i(err_enable_write),
+    .irq_clear_i       (irq_clear),
+    .irq_enable_write_i(irq_enable_write),
+    .wdata_i           (wdata),
+    .refuse_i          (refuse),
+    .refuse_reason_i   (refuse_reason),
+    .abort_i           (frame_abort_i),
+    .done_i            (hdr_done_i),
+    .err_valid_i       (err_valid_i),
+    .err_flags_i       (err_flags_i),
+    .frame_end_i       (frame_end_i),
+    .frame_end_sat_i   (frame_end_sat_i),
+    .mem_err_valid_i   (mem_err_valid_i),
+    .list_overflow_i   (list_overflow_i),
+    .ecc_corrected_i   (ecc_corrected_any),
+    .ecc_double_i      (ecc_double_any),
+    .err_status_o      (err_status),
+    .err_enable_o      (err_enable),
+    .irq_status_o      (irq_status),
+    .irq_enable_o      (irq_enable),
+    .irq_o             (irq_o)
+  );
+
+  sgr_ctrl_ecc u_ecc (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .inject_write_i (ecc_inject_write),
+    .clear_i        (ecc_clear),
+    .wdata_i        (wdata),
+    .ecc_inject_o   (ecc_inject_o),
+    .ecc_event_i    (ecc_event_i),
+    .inject_o       (ecc_inject),
+    .corrected_o    (ecc_corrected),
+    .uncorrected_o  (ecc_uncorrected),
+    .err_addr_o     (ecc_err_addr),
+    .corrected_any_o(ecc_corrected_any),
+    .double_any_o   (ecc_double_any)
+  );
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot_frame
+    assign slot_frame[s] = ctx_o[s].frame;
+  end
+
+  sgr_ctrl_counts u_counts (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .snapshot_i          (stat_snapshot),
+    .clear_i             (stat_clear),
+    .live_beats_i        (mem_stat_beats_i),
+    .live_bursts_i       (mem_stat_bursts_i),
+    .live_active_i       (mem_stat_active_i),
+    .beats_o             (stat_beats),
+    .bursts_o            (stat_bursts),
+    .active_o            (stat_active),
+    .grant_i             (frame_grant_o),
+    .grant_slot_i        (frame_slot_o),
+    .slot_frame_i        (slot_frame),
+    .repair_count_valid_i(repair_count_valid_i),
+    .repair_count_i      (repair_count_i),
+    .repair_bursts_o     (repair_bursts),
+    .repair_zeroed_o     (repair_zeroed),
+    .slot_runs_o         (slot_runs_o)
   );
 
   sgr_ctrl_check u_check (

@@ -19,7 +19,6 @@ module sgr_ctrl_apb
   output logic [APB_DATA_W-1:0]      prdata_o,
   output logic                       pready_o,
   output logic                       pslverr_o,
-  output logic                       irq_o,
   // CONFIGURATION
   output logic                       enable_o,
   output logic                       commit_o,
@@ -38,14 +37,9 @@ module sgr_ctrl_apb
   input  logic                       grant_i,
   input  logic [FRAME_W-1:0]         grant_num_i,
   input  logic                       refuse_i,
-  input  logic [2:0]                 refuse_reason_i,
   input  logic                       abort_i,
   input  logic                       done_i,
   input  logic [FRAME_W-1:0]         done_frame_i,
-  input  logic [NUM_ERR_SOURCES-1:0]                 err_valid_i,
-  input  err_flags_t [NUM_ERR_SOURCES-1:0]           err_flags_i,
-  input  logic                       frame_end_i,
-  input  logic [31:0]                frame_end_sat_i,
   // UNIT STATUS
   input  logic [31:0]                ring_wr_ptr_i,
   input  logic                       ring_full_i,
@@ -61,6 +55,27 @@ module sgr_ctrl_apb
   input  logic [NUM_STATS-1:0][31:0] mem_stat_beats_i,
   input  logic [NUM_STATS-1:0][31:0] mem_stat_bursts_i,
   input  logic [NUM_STATS-1:0][31:0] mem_stat_active_i,
+  input  logic [31:0]                repair_bursts_i,
+  input  logic [31:0]                repair_zeroed_i,
+  // ERROR, INTERRUPT AND ECC REGISTERS
+  input  logic [31:0]                err_status_i,
+  input  logic [31:0]                err_enable_i,
+  input  logic [2:0]                 irq_status_i,
+  input  logic [2:0]                 irq_enable_i,
+  input  logic [31:0]                ecc_inject_i,
+  input  logic [NUM_ECC_MEMS-1:0][31:0] ecc_corrected_i,
+  input  logic [NUM_ECC_MEMS-1:0][31:0] ecc_uncorrected_i,
+  input  logic [NUM_ECC_MEMS-1:0][31:0] ecc_err_addr_i,
+  // REGISTER WRITE STROBES
+  output logic [31:0]                wdata_o,
+  output logic                       err_clear_o,
+  output logic                       err_enable_write_o,
+  output logic                       irq_clear_o,
+  output logic                       irq_enable_write_o,
+  output logic                       stat_snapshot_o,
+  output logic                       stat_clear_o,
+  output logic                       ecc_inject_write_o,
+  output logic [NUM_ECC_MEMS-1:0]    ecc_clear_o,
   // TABLE ACCESS
   output logic                       table_en_o,
   output logic                       table_write_o,
@@ -110,24 +125,24 @@ module sgr_ctrl_apb
   localparam apb_addr_t REG_RING_BASE_LO = 16'h078;
   localparam apb_addr_t REG_RING_BASE_HI = 16'h07C;
   localparam apb_addr_t REG_RING_SIZE = 16'h080;
+  localparam apb_addr_t REG_MEM_STAT_CTRL = 16'h084;
+  localparam apb_addr_t REG_REPAIR_BURSTS = 16'h088;
+  localparam apb_addr_t REG_REPAIR_ZEROED = 16'h08C;
+  localparam apb_addr_t REG_ERR_ENABLE = 16'h090;
+  localparam apb_addr_t REG_ECC_INJECT = 16'h094;
+  localparam apb_addr_t REG_ECC_CLEAR = 16'h098;
 
   localparam int unsigned PROFILE_WORDS = 13;
   localparam logic [9:0] STAGING_BLOCK = 10'h004;  // 0x100 in 64-byte blocks
   localparam logic [9:0] COMMITTED_BLOCK = 10'h006;  // 0x180
   localparam logic [7:0] MEM_STAT_PAGE = 8'h02;  // 0x200
   localparam logic [7:0] ADC_SAT_PAGE = 8'h03;  // 0x300
+  localparam logic [3:0] ECC_FIRST = 4'hA;  // memory m at 0x0A0 + 16 * m
 
   localparam logic [31:0] ID_VALUE = 32'h5352_0100;
   localparam logic [31:0] BUILD_VALUE = {
     4'd0, 4'(NUM_TX), 4'd0, 4'($clog2(LIST_DEPTH)), 4'd0, 4'($clog2(RANGE_MAX)), 3'd0, 5'(NUM_RX)
   };
-  localparam logic [31:0] ERR_STATUS_MASK = 32'h000F_07FF;
-
-  localparam int unsigned ERR_ABORT_BIT = 19;
-  localparam int unsigned ERR_REASON_LSB = 16;
-  localparam int unsigned IRQ_FRAME_DONE = 0;
-  localparam int unsigned IRQ_FRAME_DROPPED = 1;
-  localparam int unsigned IRQ_ERROR = 2;
 
   // PROFILE LAYOUT
   function automatic logic [31:0] profile_word(profile_t prof, logic [3:0] index);
@@ -251,9 +266,6 @@ module sgr_ctrl_apb
   addr_t              ring_base_q;
   logic [31:0]        ring_size_q;
   logic [31:0]        ring_rd_ptr_q;
-  logic [2:0]         irq_status_q;
-  logic [2:0]         irq_enable_q;
-  logic [31:0]        err_status_q;
   logic [FRAME_W-1:0] frame_num_q;
   logic [31:0]        frames_done_q;
   logic [31:0]        frames_dropped_q;
@@ -262,7 +274,6 @@ module sgr_ctrl_apb
   logic [31:0]        axi_err_count_q;
   logic [4:0]         axi_err_info_q;
   addr_t              axi_err_addr_q;
-  logic               irq_q;
 
   // ADDRESS DECODE
   typedef struct packed {
@@ -280,7 +291,10 @@ module sgr_ctrl_apb
   decode_t     decode;
   logic [31:0] read_data;
 
-  assign addr = {paddr_i[APB_ADDR_W-1:2], 2'b00};
+  logic [3:0]  ecc_mem;
+
+  assign addr    = {paddr_i[APB_ADDR_W-1:2], 2'b00};
+  assign ecc_mem = addr[7:4] - ECC_FIRST;
 
   always_comb begin
     decode      = '0;
@@ -324,15 +338,15 @@ module sgr_ctrl_apb
           read_data[6]   = ingress_busy_i;
         end
         REG_IRQ_STATUS: begin
-          read_data[2:0]  = irq_status_q;
+          read_data[2:0]  = irq_status_i;
           decode.writable = 1'b1;
         end
         REG_IRQ_ENABLE: begin
-          read_data[2:0]  = irq_enable_q;
+          read_data[2:0]  = irq_enable_i;
           decode.writable = 1'b1;
         end
         REG_ERR_STATUS: begin
-          read_data       = err_status_q;
+          read_data       = err_status_i;
           decode.writable = 1'b1;
         end
         REG_FRAME_NUM:       read_data = 32'(frame_num_q);
@@ -364,6 +378,18 @@ module sgr_ctrl_apb
         REG_RING_BASE_LO:    read_data = ring_base_q[31:0];
         REG_RING_BASE_HI:    read_data = 32'(ring_base_q[AXI_ADDR_W-1:32]);
         REG_RING_SIZE:       read_data = ring_size_q;
+        REG_MEM_STAT_CTRL:   decode.writable = 1'b1;
+        REG_REPAIR_BURSTS:   read_data = repair_bursts_i;
+        REG_REPAIR_ZEROED:   read_data = repair_zeroed_i;
+        REG_ERR_ENABLE: begin
+          read_data       = err_enable_i;
+          decode.writable = 1'b1;
+        end
+        REG_ECC_INJECT: begin
+          read_data       = ecc_inject_i;
+          decode.writable = 1'b1;
+        end
+        REG_ECC_CLEAR:       decode.writable = 1'b1;
         default: begin
           if ((addr[15:6] == STAGING_BLOCK) && (32'(addr[5:2]) < PROFILE_WORDS)) begin
             read_data       = profile_word(staging_q, addr[5:2]);
@@ -379,6 +405,13 @@ module sgr_ctrl_apb
             endcase
           end else if ((addr[15:8] == ADC_SAT_PAGE) && (32'(addr[7:2]) < NUM_RX)) begin
             read_data = 32'(sat_count_i[addr[7:2]]);
+          end else if ((addr[15:8] == 8'h00) && (addr[7:4] >= ECC_FIRST)
+                       && (32'(ecc_mem) < NUM_ECC_MEMS) && (addr[3:2] != 2'd3)) begin
+            unique case (addr[3:2])
+              2'd0:    read_data = ecc_corrected_i[ecc_mem];
+              2'd1:    read_data = ecc_uncorrected_i[ecc_mem];
+              default: read_data = ecc_err_addr_i[ecc_mem];
+            endcase
           end else begin
             decode.mapped = 1'b0;
           end
@@ -502,46 +535,17 @@ module sgr_ctrl_apb
   assign staging_write = reg_write && (decode_q.addr[15:6] == STAGING_BLOCK);
   assign commit_o      = written(reg_write, decode_q.addr, REG_CTRL) && pwdata_i[1];
 
-  // ERROR AND INTERRUPT STATUS
-  // A new event wins over a write-one-to-clear of the same bit in the same
-  // cycle, and an ERR_STATUS bit set again after its clear raises ERROR.
-  err_flags_t  flags_set;
-  logic [31:0] err_set;
-  logic [31:0] err_clear;
-  logic [31:0] err_kept;
-  logic [31:0] err_status_d;
-  logic [2:0]  irq_set;
-  logic [2:0]  irq_clear;
-  logic [2:0]  irq_status_d;
-  logic [2:0]  irq_enable_d;
-
-  always_comb begin
-    flags_set = '0;
-    for (int u = 0; u < NUM_ERR_SOURCES; u++) begin
-      if (err_valid_i[u]) begin
-        flags_set = flags_set | err_flags_i[u];
-      end
-    end
-    flags_set.axi_error = flags_set.axi_error | mem_err_valid_i;
-    flags_set.adc_saturation = flags_set.adc_saturation | (frame_end_i && (frame_end_sat_i != '0));
-    flags_set.reserved = '0;
-
-    err_set = 32'(flags_set);
-    err_set[ERR_REASON_LSB+:3] = refuse_i ? refuse_reason_i : 3'b000;
-    err_set[ERR_ABORT_BIT] = abort_i;
-    err_clear = written(reg_write, decode_q.addr, REG_ERR_STATUS) ? (pwdata_i & ERR_STATUS_MASK) :
-      '0;
-    err_kept = err_status_q & ~err_clear;
-    err_status_d = err_kept | err_set;
-
-    irq_set = '0;
-    irq_set[IRQ_FRAME_DONE] = done_i;
-    irq_set[IRQ_FRAME_DROPPED] = refuse_i || abort_i;
-    irq_set[IRQ_ERROR] = (err_set & ~err_kept) != '0;
-    irq_clear = written(reg_write, decode_q.addr, REG_IRQ_STATUS) ? pwdata_i[2:0] : '0;
-    irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
-    irq_enable_d = written(reg_write, decode_q.addr, REG_IRQ_ENABLE) ? pwdata_i[2:0] : irq_enable_q;
-  end
+  // STROBES TO THE STATUS BLOCKS
+  assign wdata_o            = pwdata_i;
+  assign err_clear_o        = written(reg_write, decode_q.addr, REG_ERR_STATUS);
+  assign err_enable_write_o = written(reg_write, decode_q.addr, REG_ERR_ENABLE);
+  assign irq_clear_o        = written(reg_write, decode_q.addr, REG_IRQ_STATUS);
+  assign irq_enable_write_o = written(reg_write, decode_q.addr, REG_IRQ_ENABLE);
+  assign stat_snapshot_o    = written(reg_write, decode_q.addr, REG_MEM_STAT_CTRL) && pwdata_i[0];
+  assign stat_clear_o       = written(reg_write, decode_q.addr, REG_MEM_STAT_CTRL) && pwdata_i[1];
+  assign ecc_inject_write_o = written(reg_write, decode_q.addr, REG_ECC_INJECT);
+  assign ecc_clear_o        = written(reg_write, decode_q.addr, REG_ECC_CLEAR) ?
+      pwdata_i[NUM_ECC_MEMS-1:0] : '0;
 
   // REGISTER UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -556,9 +560,6 @@ module sgr_ctrl_apb
       ring_base_q      <= '0;
       ring_size_q      <= '0;
       ring_rd_ptr_q    <= '0;
-      irq_status_q     <= '0;
-      irq_enable_q     <= '0;
-      err_status_q     <= '0;
       frame_num_q      <= '0;
       frames_done_q    <= '0;
       frames_dropped_q <= '0;
@@ -567,7 +568,6 @@ module sgr_ctrl_apb
       axi_err_count_q  <= '0;
       axi_err_info_q   <= '0;
       axi_err_addr_q   <= '0;
-      irq_q            <= 1'b0;
     end else begin
       // Software writes
       if (written(reg_write, decode_q.addr, REG_CTRL)) begin
@@ -622,12 +622,6 @@ module sgr_ctrl_apb
         ring_size_q <= pwdata_i;
       end
 
-      // Status and interrupts
-      err_status_q <= err_status_d;
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq_q        <= (irq_status_d & irq_enable_d) != '0;
-
       // Frame counters
       if (grant_i) begin
         frame_num_q <= grant_num_i;
@@ -653,7 +647,6 @@ module sgr_ctrl_apb
   end
 
   // OUTPUTS
-  assign irq_o         = irq_q;
   assign enable_o      = enable_q;
   assign staging_o     = staging_q;
   assign committed_o   = committed_q;
@@ -674,9 +667,7 @@ module sgr_ctrl_apb
   `SGR_ASSERT(write_full_strobe, write_en |-> (pstrb_i == 4'hF))
   `SGR_ASSERT(setup_stable, (state_q == APB_ACCESS) && psel_i |-> (addr == decode_q.addr))
   `SGR_ASSERT_KNOWN(pready_known, pready_o)
-  `SGR_ASSERT_KNOWN(irq_known, irq_o)
 
   `SGR_COVER(table_read_refused, table_read && !table_read_issue)
-  `SGR_COVER(err_clear_meets_set, (err_clear & err_set) != '0)
 
 endmodule

@@ -37,6 +37,7 @@ module sgr_ctrl_check
     logic        sizes_ok;
     logic        doppler_ok;
     logic        range_ok;
+    logic        order_ok;
 
     range_size     = 17'd1 << prof.n_log2;
     loops          = 17'd1 << prof.l_log2;
@@ -49,7 +50,10 @@ module sgr_ctrl_check
               && (17'(doppler_window) <= loops);
     range_ok = (prof.cfar_gr <= 3'd4) && (prof.cfar_tr <= 5'd16)
             && (17'(range_window) <= range_size);
-    return sizes_ok && doppler_ok && range_ok && (prof.cfar_mode != 2'd3);
+    // Ordered-statistic rank within the training cells of both sides
+    order_ok = !prof.cfar_range_en || ((prof.cfar_tr >= 5'd1) && (prof.cfar_os_k >= 6'd1)
+                                       && (7'(prof.cfar_os_k) <= 7'd2 * 7'(prof.cfar_tr)));
+    return sizes_ok && doppler_ok && range_ok && order_ok && (prof.cfar_mode != 2'd3);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -36,6 +36,9 @@ rtl/sgr_angle.sv
 rtl/sgr_pcloud.sv
 rtl/sgr_ctrl_apb.sv
 rtl/sgr_ctrl_check.sv
+rtl/sgr_ctrl_counts.sv
+rtl/sgr_ctrl_ecc.sv
+rtl/sgr_ctrl_irq.sv
 rtl/sgr_ctrl_seq.sv
 rtl/sgr_ctrl_table.sv
 rtl/sgr_ctrl_tables.sv

@@ -7,6 +7,7 @@ module sgr_pcloud
   input  frame_ctx_t [1:0]        ctx_i,
   input  err_flags_t [1:0]        slot_err_i,
   input  logic [1:0][31:0]        slot_sat_i,
+  input  logic [1:0][15:0]        slot_runs_i,
   input  logic [1:0]              dop_done_i,
   // RING
   input  addr_t                   ring_base_i,
@@ -200,13 +201,12 @@ module sgr_pcloud
     header_err.adc_saturation = header_err.adc_saturation | (slot_sat_i[frame_slot_q] != '0);
     header_err.reserved       = '0;
 
-    header                = '0;
     header.frame          = 32'(frame_num_q);
     header.records        = records_q;
     header.detections     = 32'(detections_q);
     header.dropped        = 32'(dropped_q);
     header.errors         = 32'(header_err);
-    header.profile        = {24'd0, frame_prof.l_log2, frame_prof.n_log2};
+    header.profile        = {slot_runs_i[frame_slot_q], 7'd0, frame_slot_q, frame_prof.l_log2, frame_prof.n_log2};
     header.adc_saturation = slot_sat_i[frame_slot_q];
     header.magic          = HEADER_MAGIC;
   end

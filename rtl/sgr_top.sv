@@ -131,14 +131,28 @@ module sgr_top
   err_flags_t [NUM_ERR_SOURCES-1:0] err_flags;
 
   // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
-  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;  // no unit reads it before the ECC ports land
+  /* verilator lint_on UNUSEDSIGNAL */
   ecc_event_t  [NUM_ECC_MEMS-1:0] ecc_event;
 
   // INTERFERENCE REPAIR COUNTS
   logic          repair_count_valid;
   repair_count_t repair_count;
 
-  assign ecc_inject = '0;
+  // Tied off until the units drive their ECC events and repair counts
+  assign ecc_event          = '0;
+  assign repair_count_valid = 1'b0;
+  assign repair_count       = '0;
+
+  // LIST OVERFLOW
+  logic list_overflow;
+
+  assign list_overflow = list_valid && list_ready && (list_beat.kind == TOKEN_END)
+                      && (list_beat.dropped != '0);
+
+  // SLOT RUN COUNTS FOR THE HEADER
+  logic [1:0][15:0] slot_runs;
 
   // RING
   addr_t       ring_base;
@@ -440,6 +454,7 @@ module sgr_top
     .ctx_i          (ctx),
     .slot_err_i     (slot_err),
     .slot_sat_i     (slot_sat),
+    .slot_runs_i    (slot_runs),
     .dop_done_i     (dop_done),
     .ring_base_i    (ring_base),
     .ring_size_i    (ring_size),
@@ -489,6 +504,7 @@ module sgr_top
     .ctx_o             (ctx),
     .slot_err_o        (slot_err),
     .slot_sat_o        (slot_sat),
+    .slot_runs_o       (slot_runs),
     .dop_done_o        (dop_done),
     .wm_o              (wm),
     .front_done_i      (front_done),
@@ -508,6 +524,11 @@ module sgr_top
     .err_valid_i       (err_valid),
     .err_slot_i        (err_slot),
     .err_flags_i       (err_flags),
+    .list_overflow_i   (list_overflow),
+    .ecc_inject_o      (ecc_inject),
+    .ecc_event_i       (ecc_event),
+    .repair_count_valid_i(repair_count_valid),
+    .repair_count_i    (repair_count),
     .ring_base_o       (ring_base),
     .ring_size_o       (ring_size),
     .ring_rd_ptr_o     (ring_rd_ptr),

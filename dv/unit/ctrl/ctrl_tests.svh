@@ -127,7 +127,7 @@ task automatic test_regs();
   read_expect(IRQ_ENABLE, 32'h2);
 
   // Unmapped addresses
-  unmapped = '{16'h084, 16'h0FC, 16'h134, 16'h17C, 16'h1B4, 16'h1FC, 16'h20C, 16'h21C,
+  unmapped = '{16'h09C, 16'h0AC, 16'h0FC, 16'h134, 16'h17C, 16'h1B4, 16'h1FC, 16'h20C, 16'h21C,
                16'h200 + 16'(16 * NUM_STATS), 16'h2FC, 16'h300 + 16'(4 * NUM_RX), 16'h3FC,
                16'h400, 16'h1000, 16'h3FFC, 16'h7800, 16'h7FFC, 16'h8000, 16'hFFFC};
   foreach (unmapped[i]) begin
@@ -196,7 +196,7 @@ task automatic test_regs();
   check_eq(ring_rd_ptr, 32'h0000_0300, "ring read pointer written while enabled");
   write_ok(CTRL, 32'h0);
 
-  // Memory port counters and saturation counts pass through
+  // Memory port counters after a snapshot, saturation counts pass through
   for (int c = 0; c < NUM_STATS; c++) begin
     mem_stat_beats[c]  = 32'h1000_0000 + 32'(c);
     mem_stat_bursts[c] = 32'h2000_0000 + 32'(c);
@@ -205,6 +205,7 @@ task automatic test_regs();
   for (int x = 0; x < NUM_RX; x++) begin
     sat_count[x] = 16'h0100 + 16'(x);
   end
+  write_ok(MEM_STAT_CTRL, 32'h1);
   for (int c = 0; c < NUM_STATS; c++) begin
     read_expect(MEM_STATS + 16'(16 * c), 32'h1000_0000 + 32'(c));
     read_expect(MEM_STATS + 16'(16 * c + 4), 32'h2000_0000 + 32'(c));
@@ -479,6 +480,27 @@ task automatic test_grant();
   requests.push_back(request(words, regions, 1'b0, "cfar_tr 17"));
   words[6] = 32'h10;
   requests.push_back(request(words, regions, 1'b1, "cfar_tr 16"));
+
+  // Ordered-statistic rank, only with the range test on
+  words = valid;
+  words[5] = 32'h0108_0203;
+  words[6] = 32'h0804;
+  requests.push_back(request(words, regions, 1'b1, "cfar_os_k 8 of cfar_tr 4"));
+  words[6] = 32'h0904;
+  requests.push_back(request(words, regions, 1'b0, "cfar_os_k 9 of cfar_tr 4"));
+  words[6] = 32'h0004;
+  requests.push_back(request(words, regions, 1'b0, "cfar_os_k 0"));
+  words[6] = 32'h0100;
+  requests.push_back(request(words, regions, 1'b0, "cfar_tr 0 with the range test"));
+  words[6] = 32'h0101;
+  requests.push_back(request(words, regions, 1'b1, "cfar_tr 1 with cfar_os_k 1"));
+  words[6] = 32'h2110;
+  requests.push_back(request(words, regions, 1'b0, "cfar_os_k 33 of cfar_tr 16"));
+  words[6] = 32'h2010;
+  requests.push_back(request(words, regions, 1'b1, "cfar_os_k 32 of cfar_tr 16"));
+  words[5] = 32'h0108_0201;
+  words[6] = 32'h0000;
+  requests.push_back(request(words, regions, 1'b1, "cfar_tr 0 and cfar_os_k 0 without the range test"));
   words[0] = 32'h58;
   words[5] = 32'h010B_0401;
   requests.push_back(request(words, regions, 1'b1, "Doppler window 31 of 32 loops"));
@@ -554,6 +576,7 @@ task automatic test_grant();
     words[5][20:16] = 5'(pick(1, 16, 0, 31));
     words[5][26:24] = 3'(pick(0, 4, 0, 7));
     words[6][4:0]   = 5'(pick(0, 16, 0, 31));
+    words[6][13:8]  = 6'(pick(1, 2 * words[6][4:0] + 1, 0, 63));
     bad_regions = regions;
     which       = $urandom_range(1, 0);
     unique case ($urandom_range(11, 0))

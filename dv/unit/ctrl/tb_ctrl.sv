@@ -33,6 +33,12 @@ module tb_ctrl;
   localparam logic [15:0] POWER_SIZE = 16'h074;
   localparam logic [15:0] RING_BASE_LO = 16'h078;
   localparam logic [15:0] RING_SIZE = 16'h080;
+  localparam logic [15:0] MEM_STAT_CTRL = 16'h084;
+  localparam logic [15:0] REPAIR_BURSTS = 16'h088;
+  localparam logic [15:0] REPAIR_ZEROED = 16'h08C;
+  localparam logic [15:0] ERR_ENABLE = 16'h090;
+  localparam logic [15:0] ECC_INJECT = 16'h094;
+  localparam logic [15:0] ECC_CLEAR = 16'h098;
   localparam logic [15:0] STAGING = 16'h100;
   localparam logic [15:0] COMMITTED = 16'h180;
   localparam logic [15:0] MEM_STATS = 16'h200;
@@ -124,6 +130,7 @@ module tb_ctrl;
   frame_ctx_t [1:0]                    ctx;
   err_flags_t [1:0]                    slot_err;
   logic [1:0][31:0]                    slot_sat;
+  logic [1:0][15:0]                    slot_runs;
   logic [1:0]                          dop_done;
   logic [1:0][RANGE_W:0]               wm;
   logic                                front_done = 1'b0;
@@ -143,6 +150,11 @@ module tb_ctrl;
   logic [NUM_ERR_SOURCES-1:0]          err_valid = '0;
   logic [NUM_ERR_SOURCES-1:0]          err_slot = '0;
   err_flags_t [NUM_ERR_SOURCES-1:0]    err_flags = '0;
+  logic                                list_overflow = 1'b0;
+  ecc_inject_t [NUM_ECC_MEMS-1:0]      ecc_inject;
+  ecc_event_t [NUM_ECC_MEMS-1:0]       ecc_event = '0;
+  logic                                repair_count_valid = 1'b0;
+  repair_count_t                       repair_count = '0;
   addr_t                               ring_base;
   logic [31:0]                         ring_size;
   logic [31:0]                         ring_rd_ptr;
@@ -205,6 +217,7 @@ module tb_ctrl;
     .ctx_o             (ctx),
     .slot_err_o        (slot_err),
     .slot_sat_o        (slot_sat),
+    .slot_runs_o       (slot_runs),
     .dop_done_o        (dop_done),
     .wm_o              (wm),
     .front_done_i      (front_done),
@@ -224,6 +237,11 @@ module tb_ctrl;
     .err_valid_i       (err_valid),
     .err_slot_i        (err_slot),
     .err_flags_i       (err_flags),
+    .list_overflow_i   (list_overflow),
+    .ecc_inject_o      (ecc_inject),
+    .ecc_event_i       (ecc_event),
+    .repair_count_valid_i(repair_count_valid),
+    .repair_count_i    (repair_count),
     .ring_base_o       (ring_base),
     .ring_size_o       (ring_size),
     .ring_rd_ptr_o     (ring_rd_ptr),
@@ -545,6 +563,8 @@ module tb_ctrl;
     longint unsigned gr = words[5][26:24];
     longint unsigned tr = words[6][4:0];
     longint unsigned mode = words[5][5:4];
+    longint unsigned range_en = words[5][1];
+    longint unsigned os_k = words[6][13:8];
     longint unsigned start[5];
     longint unsigned stop[5];
     bit ok = 1'b1;
@@ -554,6 +574,7 @@ module tb_ctrl;
     ok &= (2 * (gd + td) + 1 <= l) && (td >= 1) && (gd <= 4) && (td <= 16);
     ok &= (gr <= 4) && (tr <= 16) && (2 * (gr + tr) + 1 <= n);
     ok &= mode != 3;
+    ok &= !range_en || ((tr >= 1) && (os_k >= 1) && (os_k <= 2 * tr));
 
     start = '{regions.cube_base[0], regions.cube_base[1], regions.power_base[0],
               regions.power_base[1], regions.ring_base};
@@ -610,7 +631,9 @@ module tb_ctrl;
     check_eq(u_dut.slot_state[1], slot1, {what, ": slot 1 state"});
   endtask
 
+  `include "sgr_regs_tb.svh"
   `include "ctrl_tests.svh"
+  `include "ctrl_status_tests.svh"
 
   // MAIN
   initial begin
@@ -626,6 +649,10 @@ module tb_ctrl;
       "grant":       test_grant();
       "slots":       test_slots();
       "tables":      test_tables();
+      "regmap":      test_regmap();
+      "errors":      test_errors();
+      "ecc":         test_ecc();
+      "counters":    test_counters();
       default:       $fatal(1, "TEST FAILED unknown test %s", test);
     endcase
 

@@ -13,6 +13,7 @@ module tb_pcloud;
   frame_ctx_t [1:0] ctx;
   err_flags_t [1:0] slot_err;
   logic [1:0][31:0] slot_sat;
+  logic [1:0][15:0] slot_runs;
   logic [1:0]       dop_done;
   logic [31:0]      rd_ptr;
   logic [31:0]      wr_ptr;
@@ -36,6 +37,7 @@ module tb_pcloud;
     .ctx_i          (ctx),
     .slot_err_i     (slot_err),
     .slot_sat_i     (slot_sat),
+    .slot_runs_i    (slot_runs),
     .dop_done_i     (dop_done),
     .ring_base_i    (addr_t'(RING_BASE)),
     .ring_size_i    (32'(RING_SIZE)),
@@ -148,6 +150,7 @@ module tb_pcloud;
     int unsigned dropped;
     int unsigned errors;
     int unsigned sat;
+    int unsigned runs;
     int unsigned n_log2;
     int unsigned l_log2;
   } frame_t;
@@ -190,7 +193,9 @@ module tb_pcloud;
         if (ring_word(at + 8) != f.detections) fail("detection count");
         if (ring_word(at + 12) != f.dropped) fail("dropped count");
         if (ring_word(at + 16) != f.errors) fail($sformatf("errors %h, expected %h", ring_word(at + 16), f.errors));
-        if (ring_word(at + 20) != (f.n_log2 | (f.l_log2 << 4))) fail("profile word");
+        if (ring_word(at + 20) != (f.n_log2 | (f.l_log2 << 4) | (f.slot << 8) | (f.runs << 16))) begin
+          fail($sformatf("profile word %h", ring_word(at + 20)));
+        end
         if (ring_word(at + 24) != f.sat) fail("saturation word");
         if (ring_word(at + 28) != 32'h4853_5253) fail("magic word");
         for (int i = 0; i < f.records; i++) begin
@@ -251,12 +256,14 @@ module tb_pcloud;
       f.n_log2     = 7 + n % 3;
       f.l_log2     = 5 + n % 4;
       f.sat        = (n % 4 == 1) ? 1000 + n : 0;
+      f.runs       = (n % 3 == 2) ? 65535 - n : n;
       wait (sent_frames.size() < 8);
       // The slot's context and status belong to this frame until its header is out
       ctx[f.slot].prof.n_log2 = NLOG2_W'(f.n_log2);
       ctx[f.slot].prof.l_log2 = NLOG2_W'(f.l_log2);
       slot_err[f.slot]        = err_flags_t'(16'(n % 3 == 0 ? 16'h0004 : 16'h0000));
       slot_sat[f.slot]        = f.sat;
+      slot_runs[f.slot]       = 16'(f.runs);
       dop_done[f.slot]        = 1'b0;
       header_allowed[f.slot]  = 1'b0;
       f.errors = 32'(slot_err[f.slot]) | (f.dropped != 0 ? 32'h0200 : 0) | (f.sat != 0 ? 32'h0400 : 0);
@@ -301,6 +308,7 @@ module tb_pcloud;
     ctx       = '0;
     slot_err  = '0;
     slot_sat  = '0;
+    slot_runs = '0;
     dop_done  = '0;
     rd_ptr    = '0;
     rec_valid = 1'b0;
