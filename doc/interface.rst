@@ -802,7 +802,7 @@ A useful-beat ratio over an interval is measured by a clear at its start and a s
    * - 0x11C
      - [15:0] ``cfar_alpha_d``, [31:16] ``cfar_alpha_r``
    * - 0x120
-     - [0] ``rwin_bank`` (range window), [1] ``dwin_bank`` (Doppler window), [2] ``cal_bank`` (calibration), [3] ``map_bank`` (channel map), table banks
+     - [0] ``rwin_bank`` (range window), [1] ``dwin_bank`` (Doppler window), [2] ``cal_bank`` (calibration), [3] ``map_bank`` (channel map)
    * - 0x124
      - [0] ``repair_en``, [15:8] ``repair_thresh``, [21:16] ``repair_taper``
    * - 0x128
@@ -907,7 +907,7 @@ One inverted bit is corrected when the word is read and counts in ``ECC_CORRECTE
 Reset
 -----
 
-There is one clock domain and one reset. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises. Reset clears every register, counter, state machine and pointer, returns both slots to FREE, clears the committed and staging profiles, and empties every FIFO. RAM contents, including the tables, are not reset. While the block is in reset ``s_axis_tready_o``, ``pready_o`` and every AXI valid and ready output are low, so no port accepts a transfer. The first stream beat, APB access or AXI response after the block has left reset is handled as in normal operation.
+There is one clock domain and one reset. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises. Reset sets every register to the reset value of the register map (0 except ``ID``, ``BUILD``, ``STATUS.IDLE`` and ``ERR_ENABLE``), clears every counter, state machine and pointer, returns both slots to FREE, clears the committed and staging profiles, and empties every FIFO. RAM contents, including the tables, are not reset. While the block is in reset ``s_axis_tready_o``, ``pready_o`` and every AXI valid and ready output are low, so no port accepts a transfer. The first stream beat, APB access or AXI response after the block has left reset is handled as in normal operation.
 
 Where requests meet
 -------------------

@@ -255,10 +255,11 @@ task automatic test_errors();
     read_value(IRQ_STATUS, other);
     check_eq(other[IRQ_ERROR], 1'b0, {item.name, ": ERROR from an enable write"});
 
-    // Disabled: the bit is recorded, ERROR stays 0
+    // Disabled: the bit is recorded, ERROR stays 0. Aborts are masked too,
+    // because a refusal case drains its slots by aborting them.
     write_ok(ERR_STATUS, '1);
     write_ok(IRQ_STATUS, '1);
-    write_ok(ERR_ENABLE, ~expected);
+    write_ok(ERR_ENABLE, ~(expected | (32'(1) << ERR_ABORTED)));
     fire_error(item);
     read_value(ERR_STATUS, status);
     check_eq(status & expected, expected, {item.name, ": ERR_STATUS with the bit masked"});
@@ -457,11 +458,19 @@ task automatic set_live(logic [31:0] seed);
   end
 endtask
 
-task automatic expect_stats(logic [31:0] now, logic [31:0] zero, string what);
+// Counts between the live values of two seeds, or since reset
+task automatic expect_stats(logic [31:0] now, logic [31:0] zero, string what,
+                            bit since_reset = 1'b0);
+  logic [31:0] base[3];
   for (int c = 0; c < NUM_STATS; c++) begin
-    read_expect(MEM_STATS + 16'(16 * c), (now + 32'(c * 3)) - (zero + 32'(c * 3)));
-    read_expect(MEM_STATS + 16'(16 * c + 4), ((now >> 3) + 32'(c)) - ((zero >> 3) + 32'(c)));
-    read_expect(MEM_STATS + 16'(16 * c + 8), (now * 2 + 32'(c * 5)) - (zero * 2 + 32'(c * 5)));
+    if (since_reset) begin
+      base = '{0, 0, 0};
+    end else begin
+      base = '{zero + 32'(c * 3), (zero >> 3) + 32'(c), zero * 2 + 32'(c * 5)};
+    end
+    read_expect(MEM_STATS + 16'(16 * c), (now + 32'(c * 3)) - base[0]);
+    read_expect(MEM_STATS + 16'(16 * c + 4), ((now >> 3) + 32'(c)) - base[1]);
+    read_expect(MEM_STATS + 16'(16 * c + 8), (now * 2 + 32'(c * 5)) - base[2]);
   end
   check(!apb_err, what);
 endtask
@@ -476,18 +485,20 @@ task automatic test_counters();
 
   // Snapshot of the counts since reset, held until the next snapshot
   set_live(32'h0000_1000);
-  expect_stats(32'h0, 32'h0, "before the first snapshot");
+  for (int k = 0; k < 3 * NUM_STATS; k++) begin
+    read_expect(MEM_STATS + 16'(16 * (k / 3) + 4 * (k % 3)), '0);
+  end
   write_ok(MEM_STAT_CTRL, 32'h1);
   read_expect(MEM_STAT_CTRL, '0);
   set_live(32'h0000_2000);
-  expect_stats(32'h0000_1000, 32'h0, "first snapshot held");
+  expect_stats(32'h0000_1000, '0, "first snapshot held", 1'b1);
   write_ok(MEM_STAT_CTRL, 32'h1);
-  expect_stats(32'h0000_2000, 32'h0, "second snapshot");
+  expect_stats(32'h0000_2000, '0, "second snapshot", 1'b1);
 
   // Clear, then a snapshot counts from the clear; the counters wrap
   set_live(32'hFFFF_FF00);
   write_ok(MEM_STAT_CTRL, 32'h2);
-  expect_stats(32'h0000_2000, 32'h0, "clear leaves the snapshot");
+  expect_stats(32'h0000_2000, '0, "clear leaves the snapshot", 1'b1);
   set_live(32'h0000_0100);
   write_ok(MEM_STAT_CTRL, 32'h1);
   expect_stats(32'h0000_0100, 32'hFFFF_FF00, "snapshot after a clear, across the wrap");
@@ -509,9 +520,9 @@ task automatic test_counters();
     end
   join
   expect_stats(32'h0000_0A00, 32'h0000_0900, "counts after the access cycle left out");
-  set_live('0);
   reset_dut();
-  expect_stats(32'h0, 32'h0, "after reset");
+  write_ok(MEM_STAT_CTRL, 32'h1);
+  expect_stats(32'h0000_0B00, '0, "snapshot after reset", 1'b1);
 
   // Repair counts of the last frame, and the run count of each slot
   configure(make_profile(7, 5), make_regions());
