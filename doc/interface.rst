@@ -201,7 +201,7 @@ The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame
    * - 4
      - error flags of the frame (layout as ``ERR_STATUS[10:0]``)
    * - 5
-     - ``n_log2`` in [3:0], ``l_log2`` in [7:4], cube slot in [8], interference runs of the frame in [31:16] (saturating)
+     - ``n_log2`` in [3:0], ``l_log2`` in [7:4], cube slot in [8], interference runs of the frame in [31:16] (saturating at 65,535), zero in [15:9]
    * - 6
      - total ADC saturation count of the frame, saturating at ``2^32 - 1``
    * - 7
