@@ -140,10 +140,8 @@ module sgr_top
   logic          repair_count_valid;
   repair_count_t repair_count;
 
-  // Tied off until the units drive their ECC events and repair counts
-  assign ecc_event          = '0;
-  assign repair_count_valid = 1'b0;
-  assign repair_count       = '0;
+  // Tied off until the units drive their ECC events
+  assign ecc_event = '0;
 
   // LIST OVERFLOW
   logic list_overflow;
