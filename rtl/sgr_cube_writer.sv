@@ -4,44 +4,44 @@
 module sgr_cube_writer
   import sgr_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  frame_ctx_t [        1:0] ctx_i,
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  frame_ctx_t  [        1:0] ctx_i,
   // RANGE BINS
-  input  logic                     in_valid_i,
-  output logic                     in_ready_o,
-  input  bin_beat_t                in_i,
+  input  logic                      in_valid_i,
+  output logic                      in_ready_o,
+  input  bin_beat_t                 in_i,
   // ABORT OF A FRAME
-  input  logic                     abort_i,
-  input  logic                     abort_slot_i,
-  input  logic       [FRAME_W-1:0] abort_frame_i,
+  input  logic                      abort_i,
+  input  logic                      abort_slot_i,
+  input  logic        [FRAME_W-1:0] abort_frame_i,
   // MEMORY PORT WRITE CLIENT
-  output logic                     wr_req_valid_o,
-  input  logic                     wr_req_ready_i,
-  output wr_req_t                  wr_req_o,
-  output beat_t                    wr_data_o,
-  output strb_t                    wr_strb_o,
-  input  logic                     wr_data_pop_i,
-  input  logic                     wr_done_i,
-  input  logic                     wr_err_i,
+  output logic                      wr_req_valid_o,
+  input  logic                      wr_req_ready_i,
+  output wr_req_t                   wr_req_o,
+  output beat_t                     wr_data_o,
+  output strb_t                     wr_strb_o,
+  input  logic                      wr_data_pop_i,
+  input  logic                      wr_done_i,
+  input  logic                      wr_err_i,
   // COMPLETION
-  output logic                     front_done_o,
-  output logic                     front_done_slot_o,
-  output logic                     abort_done_o,
-  output logic                     abort_done_slot_o,
+  output logic                      front_done_o,
+  output logic                      front_done_slot_o,
+  output logic                      abort_done_o,
+  output logic                      abort_done_slot_o,
   // FRAME ERRORS
-  output logic                     err_valid_o,
-  output logic                     err_slot_o,
-  output err_flags_t               err_flags_o
+  output logic                      err_valid_o,
+  output logic                      err_slot_o,
+  output err_flags_t                err_flags_o,
+  // TILE BUFFER ECC
+  input  ecc_inject_t               ecc_inject_i,
+  output ecc_event_t                ecc_event_o
 );
 
   localparam int unsigned TILE_W = $clog2(TILE_CHIRPS);
-  localparam int unsigned NUM_BANKS = 4;
-  localparam int unsigned WORD_W = 64;  // two samples, the ECC granule
   localparam int unsigned BEATS_PER_BIN = 8;
   localparam int unsigned BEAT_W = 3;
   localparam int unsigned TILE_ADDR_W = RANGE_W + BEAT_W;  // bin and beat in a tile
-  localparam int unsigned TILE_DEPTH = RANGE_MAX * BEATS_PER_BIN;
   localparam int unsigned TILE_NUM_W = CHIRP_W - TILE_W;
   localparam int unsigned MAX_OUT = 32;  // bursts accepted and not yet done
   localparam int unsigned OUT_W = $clog2(MAX_OUT) + 1;
@@ -71,7 +71,7 @@ module sgr_cube_writer
   logic req_tile_q, req_tile_d;  // tile whose bursts are requested
   logic data_tile_q, data_tile_d;  // tile whose beats are popped
   logic [TILE_ADDR_W:0] data_ptr_q, data_ptr_d;
-  logic primed_q, primed_d;  // RAM output holds beat data_ptr_q
+  logic [1:0] warm_q, warm_d;  // first beat of the tile has reached the queue
 
   // ABORTS SEEN, PER SLOT
   logic [1:0]              abort_valid_q;
@@ -118,7 +118,7 @@ module sgr_cube_writer
   assign req_n = (RANGE_W + 1)'(1) << tile_tag_q[req_tile_q].n_log2;
   assign out_total = (OUT_W + 1)'(out_q[0]) + (OUT_W + 1)'(out_q[1]);
   assign can_issue = tile_state_q[req_tile_q] == TileFull && !tile_abort_q[req_tile_q] &&
-      !tile_req_done_q[req_tile_q] && addr_ok_q && (req_tile_q != data_tile_q || primed_q) &&
+      !tile_req_done_q[req_tile_q] && addr_ok_q && warm_q[req_tile_q] &&
       out_total < (OUT_W + 1)'(MAX_OUT);
   assign wr_req_valid_o = can_issue || req_hold_q;
   assign req_accept = wr_req_valid_o && wr_req_ready_i;
@@ -127,13 +127,18 @@ module sgr_cube_writer
   assign wr_req_o.len = BURST_LEN_W'(BEATS_PER_BIN - 1);
 
   // DATA
-  logic [TILE_ADDR_W:0]                              data_next;
-  logic [TILE_ADDR_W:0]                              data_end;
-  logic                                              data_release;
-  logic [          1:0]                              tile_read;
-  logic [          1:0][TILE_ADDR_W-1:0]             tile_read_addr;
-  logic [          1:0][  NUM_BANKS-1:0][WORD_W-1:0] tile_rdata;
-  logic                                              data_abort_now;
+  // Beats are popped from the head of the buffer's queue, which reads ahead
+  // of the requests. A tile's requests wait until its first beat is queued,
+  // so the memory port never pops a beat that is not there.
+  logic [TILE_ADDR_W:0] data_next;
+  logic [TILE_ADDR_W:0] data_end;
+  logic                 data_release;
+  logic                 data_abort_now;
+  logic                 head_valid;
+  logic                 head_tile;
+  logic                 arrive;
+  logic                 arrive_tile;
+  logic                 ecc_double;
 
   assign data_next = data_ptr_q + (TILE_ADDR_W + 1)'(wr_data_pop_i);
   assign data_end = {tile_req_count_q[data_tile_q], BEAT_W'(0)};
@@ -142,33 +147,92 @@ module sgr_cube_writer
   assign data_abort_now = abort_i && abort_slot_i == tile_tag_q[data_tile_q].slot &&
       abort_frame_i == tile_tag_q[data_tile_q].frame;
 
-  assign wr_data_o = tile_rdata[data_tile_q];
   assign wr_strb_o = (tile_abort_q[data_tile_q] || data_abort_now) ? '0 : '1;
 
   always_comb begin
-    tile_read = '0;
-    tile_read_addr = '0;
     data_tile_d = data_tile_q;
     data_ptr_d = data_next;
-    primed_d = primed_q;
+    warm_d = warm_q;
+    if (arrive) begin
+      warm_d[arrive_tile] = 1'b1;
+    end
     if (data_release) begin
       data_tile_d = !data_tile_q;
       data_ptr_d = '0;
-      primed_d = 1'b0;
-      if (tile_state_q[!data_tile_q] == TileFull) begin
-        tile_read[!data_tile_q] = 1'b1;
-        primed_d = 1'b1;
-      end
-    end else if (wr_data_pop_i) begin
-      tile_read[data_tile_q] = 1'b1;
-      tile_read_addr[data_tile_q] = data_next[TILE_ADDR_W-1:0];
-      primed_d = 1'b1;
-    end else if (!primed_q && tile_state_q[data_tile_q] == TileFull) begin
-      tile_read[data_tile_q] = 1'b1;
-      tile_read_addr[data_tile_q] = data_ptr_q[TILE_ADDR_W-1:0];
-      primed_d = 1'b1;
+      warm_d[data_tile_q] = 1'b0;
     end
   end
+
+  // READ AHEAD
+  // The read side runs through a full tile up to its end, or up to its last
+  // requested beat once requests have stopped. Beats read past that point of
+  // an aborted tile are dropped from the queue when the tile is released.
+  logic                 rd_tile_q;
+  logic [TILE_ADDR_W:0] rd_ptr_q;
+  logic [          1:0] rd_finished_q;  // read side is done with the tile
+  logic                 rd_live;
+  logic [TILE_ADDR_W:0] rd_full_end;
+  logic [TILE_ADDR_W:0] rd_req_end;
+  logic                 rd_want;
+  logic                 rd_ready;
+  logic                 rd_fire;
+  logic [TILE_ADDR_W:0] rd_next;
+  logic                 rd_finish;
+
+  assign rd_live = tile_state_q[rd_tile_q] == TileFull && !rd_finished_q[rd_tile_q];
+  assign rd_full_end = (TILE_ADDR_W + 1)'(BEATS_PER_BIN) << tile_tag_q[rd_tile_q].n_log2;
+  assign rd_req_end = {tile_req_count_q[rd_tile_q], BEAT_W'(0)};
+  assign rd_want = rd_live && rd_ptr_q < rd_full_end &&
+      !(tile_req_done_q[rd_tile_q] && rd_ptr_q >= rd_req_end);
+  assign rd_fire = rd_want && rd_ready && !(data_release && rd_tile_q == data_tile_q);
+  assign rd_next = rd_ptr_q + (TILE_ADDR_W + 1)'(rd_fire);
+  assign rd_finish = rd_live && (rd_next == rd_full_end ||
+      (tile_req_done_q[rd_tile_q] && rd_next >= rd_req_end));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_tile_q <= 1'b0;
+      rd_ptr_q <= '0;
+      rd_finished_q <= '0;
+    end else begin
+      rd_ptr_q <= rd_next;
+      if (rd_finish) begin
+        rd_finished_q[rd_tile_q] <= 1'b1;
+      end
+      if (rd_finish) begin
+        rd_tile_q <= !rd_tile_q;
+        rd_ptr_q  <= '0;
+      end
+      if (data_release) begin
+        rd_finished_q[data_tile_q] <= 1'b0;
+      end
+    end
+  end
+
+  sgr_tile_buffer u_buffer (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .write_i      (write),
+    .write_tile_i (fill_q),
+    .write_bank_i (write_bank),
+    .write_addr_i (write_addr),
+    .write_data_i (in_i.sample),
+    .read_ready_o (rd_ready),
+    .read_i       (rd_want),
+    .read_tile_i  (rd_tile_q),
+    .read_addr_i  (rd_ptr_q[TILE_ADDR_W-1:0]),
+    .flush_i      (data_release),
+    .flush_tile_i (data_tile_q),
+    .head_valid_o (head_valid),
+    .head_pop_i   (wr_data_pop_i),
+    .head_tile_o  (head_tile),
+    .head_data_o  (wr_data_o),
+    .arrive_o     (arrive),
+    .arrive_tile_o(arrive_tile),
+    .double_o     (ecc_double),
+    .ecc_inject_i (ecc_inject_i),
+    .ecc_event_o  (ecc_event_o)
+  );
 
   // TILE UPDATE
   always_comb begin
@@ -243,7 +307,7 @@ module sgr_cube_writer
       req_tile_q <= 1'b0;
       data_tile_q <= 1'b0;
       data_ptr_q <= '0;
-      primed_q <= 1'b0;
+      warm_q <= '0;
     end else begin
       tile_state_q <= tile_state_d;
       tile_tag_q <= tile_tag_d;
@@ -254,7 +318,7 @@ module sgr_cube_writer
       req_tile_q <= req_tile_d;
       data_tile_q <= data_tile_d;
       data_ptr_q <= data_ptr_d;
-      primed_q <= primed_d;
+      warm_q <= warm_d;
     end
   end
 
@@ -354,6 +418,11 @@ module sgr_cube_writer
       if (wr_done_i && wr_err_i) begin
         err_q[done_slot].axi_error <= 1'b1;
       end
+      // Beats read ahead of an aborted tile are not flagged, since the slot
+      // may already belong to the next frame when they arrive.
+      if (ecc_double && !tile_abort_q[arrive_tile]) begin
+        err_q[tile_tag_q[arrive_tile].slot].ecc_double <= 1'b1;
+      end
       if (req_accept && req_last && tile_tag_q[req_tile_q].last && !tile_abort_q[req_tile_q]) begin
         issued_q[req_slot] <= 1'b1;
       end
@@ -382,31 +451,6 @@ module sgr_cube_writer
     end
   end
 
-  // TILE BUFFERS
-  for (genvar t = 0; t < 2; t++) begin : g_tile
-    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-      logic                   wr;
-      logic [TILE_ADDR_W-1:0] addr;
-
-      assign wr   = write && fill_q == 1'(t) && write_bank == 2'(b);
-      assign addr = wr ? write_addr : tile_read_addr[t];
-
-      sgr_ram_1p #(
-        .WIDTH(WORD_W),
-        .DEPTH(TILE_DEPTH)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (wr || tile_read[t]),
-        .we_i   (wr),
-        .addr_i (addr),
-        .wdata_i(in_i.sample),
-        .rdata_o(tile_rdata[t][b])
-      );
-
-      `SGR_ASSERT(no_read_while_filling, !(wr && tile_read[t]))
-    end
-  end
-
   // CHECKS
   logic [OUT_W+BEAT_W:0] owed_q;  // beats accepted and not yet popped
 
@@ -421,7 +465,7 @@ module sgr_cube_writer
 
   `SGR_ASSERT(req_stable, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   `SGR_ASSERT(pop_only_owed, wr_data_pop_i |-> owed_q != '0)
-  `SGR_ASSERT(pop_only_primed, wr_data_pop_i |-> primed_q)
+  `SGR_ASSERT(pop_only_queued, wr_data_pop_i |-> head_valid && head_tile == data_tile_q)
   `SGR_ASSERT(pop_inside_tile,
               wr_data_pop_i |-> data_ptr_q < data_end || !tile_req_done_q[data_tile_q])
   `SGR_ASSERT(done_only_outstanding, wr_done_i |-> out_q != '0)
@@ -430,7 +474,7 @@ module sgr_cube_writer
   `SGR_ASSERT(
       fill_same_frame,
       write && tile_state_q[fill_q] == TileFilling |-> tile_tag_q[fill_q].frame == in_i.desc.frame && tile_tag_q[fill_q].slot == in_i.desc.slot && tile_tag_q[fill_q].number == in_i.desc.chirp[CHIRP_W-1:TILE_W])
-  `SGR_ASSERT(read_only_full, tile_read != '0 |-> tile_state_q[tile_read[1]] == TileFull)
+  `SGR_ASSERT(read_only_full, rd_fire |-> tile_state_q[rd_tile_q] == TileFull)
   `SGR_ASSERT(request_full_tile, req_accept |-> tile_state_q[req_tile_q] == TileFull)
   `SGR_ASSERT(in_stable, in_valid_i && !in_ready_o |=> in_valid_i)
   `SGR_ASSERT_KNOWN(req_valid_known, wr_req_valid_o)

@@ -12,10 +12,13 @@ rtl/sgr_cmul.sv
 rtl/sgr_fft_twiddle_rom.sv
 rtl/sgr_fft_stage.sv
 rtl/sgr_fft_lane.sv
+rtl/sgr_ecc_inject.sv
 rtl/sgr_ingress_port.sv
+rtl/sgr_ingress_buffer.sv
 rtl/sgr_ingress.sv
 rtl/sgr_repair.sv
 rtl/sgr_range_fft.sv
+rtl/sgr_tile_buffer.sv
 rtl/sgr_cube_writer.sv
 rtl/sgr_mem_port.sv
 rtl/sgr_doppler_compute.sv

@@ -4,44 +4,47 @@
 module sgr_ingress
   import sgr_pkg::*;
 (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
   // SAMPLE PORTS
-  input  logic       [NUM_PORTS-1:0]                  s_axis_tvalid_i,
-  output logic       [NUM_PORTS-1:0]                  s_axis_tready_o,
-  input  logic       [NUM_PORTS-1:0][AXIS_DATA_W-1:0] s_axis_tdata_i,
-  input  logic       [NUM_PORTS-1:0][AXIS_USER_W-1:0] s_axis_tuser_i,
-  input  logic       [NUM_PORTS-1:0]                  s_axis_tlast_i,
+  input  logic        [NUM_PORTS-1:0]                  s_axis_tvalid_i,
+  output logic        [NUM_PORTS-1:0]                  s_axis_tready_o,
+  input  logic        [NUM_PORTS-1:0][AXIS_DATA_W-1:0] s_axis_tdata_i,
+  input  logic        [NUM_PORTS-1:0][AXIS_USER_W-1:0] s_axis_tuser_i,
+  input  logic        [NUM_PORTS-1:0]                  s_axis_tlast_i,
   // FRAME START, ANSWERED IN THE SAME CYCLE
-  output logic                                        frame_start_o,
-  input  logic                                        frame_grant_i,
-  input  logic                                        frame_slot_i,
-  input  logic       [  FRAME_W-1:0]                  frame_num_i,
+  output logic                                         frame_start_o,
+  input  logic                                         frame_grant_i,
+  input  logic                                         frame_slot_i,
+  input  logic        [  FRAME_W-1:0]                  frame_num_i,
   // Only the range size, loops and chirp timeout are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  profile_t                                    frame_prof_i,
+  input  profile_t                                     frame_prof_i,
   /* verilator lint_on UNUSEDSIGNAL */
   // FRAME ABORT
-  output logic                                        frame_abort_o,
-  output logic                                        frame_abort_slot_o,
-  output logic       [  FRAME_W-1:0]                  frame_abort_num_o,
+  output logic                                         frame_abort_o,
+  output logic                                         frame_abort_slot_o,
+  output logic        [  FRAME_W-1:0]                  frame_abort_num_o,
   // FRAME RECEIVED, WITH ITS SATURATION COUNT
-  output logic                                        frame_end_o,
-  output logic                                        frame_end_slot_o,
-  output logic       [         31:0]                  frame_end_sat_o,
+  output logic                                         frame_end_o,
+  output logic                                         frame_end_slot_o,
+  output logic        [         31:0]                  frame_end_sat_o,
   // CHANNEL-PAIR STREAM
-  output logic                                        beat_valid_o,
-  input  logic                                        beat_ready_i,
-  output pair_beat_t                                  beat_o,
+  output logic                                         beat_valid_o,
+  input  logic                                         beat_ready_i,
+  output pair_beat_t                                   beat_o,
   // STATUS
-  output logic       [   NUM_RX-1:0][           15:0] sat_count_o,
-  output logic       [         31:0]                  dropped_beats_o,
-  output logic       [         31:0]                  excess_chirps_o,
+  output logic        [   NUM_RX-1:0][           15:0] sat_count_o,
+  output logic        [         31:0]                  dropped_beats_o,
+  output logic        [         31:0]                  excess_chirps_o,
   // FRAME ERRORS AFTER A PORT'S LAST CHIRP
-  output logic                                        err_valid_o,
-  output logic                                        err_slot_o,
-  output err_flags_t                                  err_flags_o,
-  output logic                                        busy_o
+  output logic                                         err_valid_o,
+  output logic                                         err_slot_o,
+  output err_flags_t                                   err_flags_o,
+  output logic                                         busy_o,
+  // CHIRP BUFFER ECC
+  input  ecc_inject_t                                  ecc_inject_i,
+  output ecc_event_t                                   ecc_event_o
 );
 
   localparam int unsigned WORD_W = AXIS_DATA_W;
@@ -396,6 +399,10 @@ module sgr_ingress
   logic [NUM_PORTS-1:0][1:0][RANGE_W:0] bank_count_d;
   logic older_d;
   logic open_h;
+  logic head_double;  // uncorrectable word in the beat being handed on
+  logic head_pop;
+  logic head_half;
+  logic head_last;
 
   // SATURATION DETECT
   logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][1:0] sat_inc;  // one per saturated sample
@@ -496,6 +503,11 @@ module sgr_ingress
         tag_err_d[port_write_half[p]].adc_saturation = 1'b1;
       end
     end
+
+    // Uncorrectable word, flagged on its own beat and every later one of the chirp
+    if (head_pop && head_double && !head_last) begin
+      tag_err_d[head_half].ecc_double = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -550,49 +562,55 @@ module sgr_ingress
   end
 
   // READ OUT
-  logic                 rd_active_q;
-  logic                 rd_half_q;
-  logic [   PAIR_W-1:0] rd_pair_q;
-  logic [  RANGE_W-1:0] rd_index_q;
-  logic                 rd_candidate;
-  logic                 rd_start;
-  logic                 rd_issue;
-  logic                 rd_issue_last;
-  logic [  RANGE_W-1:0] rd_last_index;
-  logic [NUM_PORTS-1:0] rd_port_onehot;
+  // A chirp is read pair by pair through the buffer's queue. The next
+  // complete half may start while the tail of the previous one is still in
+  // the queue.
+  logic                rd_active_q;
+  logic                rd_half_q;
+  logic  [ PAIR_W-1:0] rd_pair_q;
+  logic  [RANGE_W-1:0] rd_index_q;
+  logic                rd_candidate;
+  logic                rd_start;
+  logic                rd_ready;
+  logic                rd_issue;
+  logic                rd_issue_last;
+  logic                rd_zero;
+  logic  [RANGE_W-1:0] rd_last_index;
+  logic  [ PORT_W-1:0] rd_port;
 
-  logic                 out_valid_q;
-  logic                 out_half_q;
-  logic [   PAIR_W-1:0] out_pair_q;
-  logic [  RANGE_W-1:0] out_index_q;
-  logic                 out_last_q;
-  logic                 out_zero_q;
+  logic                head_valid;
+  logic  [ PAIR_W-1:0] head_pair;
+  logic  [RANGE_W-1:0] head_index;
+  cplx_t [        1:0] head_sample;
 
-  assign rd_candidate = (tag_valid_q == 2'b11) ? older_q : tag_valid_q[1];
+  always_comb begin
+    rd_candidate = tag_valid_q[1];
+    if (tag_valid_q == 2'b11) begin
+      rd_candidate = reading_q[older_q] ? !older_q : older_q;
+    end
+  end
+
   assign rd_start = !rd_active_q && complete[rd_candidate] && !reading_q[rd_candidate] &&
       !abort_release[rd_candidate];
   assign rd_last_index = RANGE_W'((32'd1 << tag_desc_q[rd_half_q].n_log2) - 1);
-  assign rd_issue = rd_active_q && (!out_valid_q || beat_ready_i);
+  assign rd_issue = rd_active_q && rd_ready;
   assign rd_issue_last = rd_pair_q == PAIR_W'(NUM_PAIRS - 1) && rd_index_q == rd_last_index;
 
   // Pair j is in port j / 2
-  logic [PORT_W-1:0] rd_port;
-  logic [PORT_W-1:0] out_port;
-
   if (NUM_PORTS > 1) begin : g_pair_port
-    assign rd_port  = rd_pair_q[PAIR_W-1:1];
-    assign out_port = out_pair_q[PAIR_W-1:1];
+    assign rd_port = rd_pair_q[PAIR_W-1:1];
   end else begin : g_one_port
-    assign rd_port  = '0;
-    assign out_port = '0;
+    assign rd_port = '0;
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rd_port
-    assign rd_port_onehot[p] = rd_port == PORT_W'(p);
-  end
+  // Samples past a port's count, and every sample of a slot error, are zero and not read
+  assign rd_zero = tag_err_q[rd_half_q].slot_error ||
+      (RANGE_W + 1)'(rd_index_q) >= bank_count_q[rd_port][rd_half_q];
+
+  assign head_pop = head_valid && beat_ready_i;
 
   for (genvar h = 0; h < 2; h++) begin : g_read_release
-    assign read_release[h] = out_valid_q && beat_ready_i && out_last_q && out_half_q == 1'(h);
+    assign read_release[h] = head_pop && head_last && head_half == 1'(h);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -602,12 +620,6 @@ module sgr_ingress
       rd_pair_q   <= '0;
       rd_index_q  <= '0;
       reading_q   <= '0;
-      out_valid_q <= 1'b0;
-      out_half_q  <= 1'b0;
-      out_pair_q  <= '0;
-      out_index_q <= '0;
-      out_last_q  <= 1'b0;
-      out_zero_q  <= 1'b0;
     end else begin
       if (rd_start) begin
         rd_active_q <= 1'b1;
@@ -631,75 +643,57 @@ module sgr_ingress
           reading_q[h] <= 1'b0;
         end
       end
-      if (rd_issue) begin
-        out_valid_q <= 1'b1;
-        out_half_q <= rd_half_q;
-        out_pair_q <= rd_pair_q;
-        out_index_q <= rd_index_q;
-        out_last_q <= rd_issue_last;
-        out_zero_q <= tag_err_q[rd_half_q].slot_error ||
-            (RANGE_W + 1)'(rd_index_q) >= bank_count_q[rd_port][rd_half_q];
-      end else if (beat_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
     end
   end
 
-  // CHIRP BUFFER BANKS
-  logic [1:0][NUM_PORTS-1:0][WORD_W-1:0] bank_rdata;
-
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bank
-      logic               wr;
-      logic               rd;
-      logic [RANGE_W-1:0] addr;
-
-      assign wr   = port_write[p] && port_write_half[p] == 1'(h);
-      assign rd   = rd_issue && rd_half_q == 1'(h) && rd_port_onehot[p];
-      assign addr = wr ? port_write_addr[p] : rd_index_q;
-
-      sgr_ram_1p #(
-        .WIDTH(WORD_W),
-        .DEPTH(RANGE_MAX)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (wr || rd),
-        .we_i   (wr),
-        .addr_i (addr),
-        .wdata_i(b_data_q[p]),
-        .rdata_o(bank_rdata[h][p])
-      );
-
-      `SGR_ASSERT(no_read_write_clash, !(wr && rd))
-    end
-  end
+  // CHIRP BUFFER
+  sgr_ingress_buffer u_buffer (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .write_i      (port_write),
+    .write_half_i (port_write_half),
+    .write_addr_i (port_write_addr),
+    .write_data_i (b_data_q),
+    .read_ready_o (rd_ready),
+    .read_i       (rd_issue),
+    .read_half_i  (rd_half_q),
+    .read_pair_i  (rd_pair_q),
+    .read_index_i (rd_index_q),
+    .read_last_i  (rd_issue_last),
+    .read_zero_i  (rd_zero),
+    .head_valid_o (head_valid),
+    .head_pop_i   (beat_ready_i),
+    .head_half_o  (head_half),
+    .head_pair_o  (head_pair),
+    .head_index_o (head_index),
+    .head_last_o  (head_last),
+    .head_sample_o(head_sample),
+    .head_double_o(head_double),
+    .ecc_inject_i (ecc_inject_i),
+    .ecc_event_o  (ecc_event_o)
+  );
 
   // OUTPUT BEAT
-  logic [WORD_W-1:0] out_word;
-
-  assign out_word = bank_rdata[out_half_q][out_port];
-
   always_comb begin
     beat_o = '0;
-    beat_o.desc = tag_desc_q[out_half_q];
-    beat_o.desc.err = tag_err_q[out_half_q];
-    beat_o.pair = out_pair_q;
-    beat_o.index = out_index_q;
-    beat_o.last = out_last_q;
+    beat_o.desc = tag_desc_q[head_half];
+    beat_o.desc.err = tag_err_q[head_half];
+    beat_o.desc.err.ecc_double = tag_err_q[head_half].ecc_double || head_double;
+    beat_o.pair = head_pair;
+    beat_o.index = head_index;
+    beat_o.last = head_last;
+    beat_o.sample = head_sample;
     for (int k = 0; k < 2; k++) begin
       logic [RX_W-1:0] x;
-      x = RX_W'(2 * out_pair_q + PAIR_W'(k));
-      if (!out_zero_q) begin
-        beat_o.sample[k] = out_word[64*out_pair_q[0]+32*k+:32];
-      end
-      if (!tag_err_q[out_half_q].slot_error) begin
-        beat_o.sum_i[k] = sum_i[out_half_q][x];
-        beat_o.sum_q[k] = sum_q[out_half_q][x];
+      x = RX_W'(2 * head_pair + PAIR_W'(k));
+      if (!tag_err_q[head_half].slot_error) begin
+        beat_o.sum_i[k] = sum_i[head_half][x];
+        beat_o.sum_q[k] = sum_q[head_half][x];
       end
     end
   end
 
-  assign beat_valid_o = out_valid_q;
+  assign beat_valid_o = head_valid;
 
   // SATURATION COUNTS
   logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][15:0] ch_count_q;
@@ -817,9 +811,9 @@ module sgr_ingress
   // Flags after a port's last chirp go to the frame through control, one slot per cycle.
   logic [31:0] dropped_beats_q;
   logic [31:0] excess_chirps_q;
-  logic [1:0]  late_long_d, late_long_q;
-  logic [1:0]  late_excess_d, late_excess_q;
-  logic        err_pick;
+  logic [1:0] late_long_d, late_long_q;
+  logic [1:0] late_excess_d, late_excess_q;
+  logic err_pick;
 
   always_comb begin
     late_long_d   = late_long_q;

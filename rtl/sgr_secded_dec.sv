@@ -14,6 +14,8 @@ module sgr_secded_dec
   output logic              double_o   // uncorrectable, data passed as read
 );
 
+  localparam column_table_t COLUMNS = column_table(CHECK_W);
+
   logic [ DATA_W-1:0] data;
   logic [CHECK_W-1:0] syndrome;
   logic [ DATA_W-1:0] flip;
@@ -25,7 +27,7 @@ module sgr_secded_dec
     syndrome = code_i[CODE_W-1:DATA_W];
     for (int unsigned i = 0; i < DATA_W; i++) begin
       if (data[i]) begin
-        syndrome ^= CHECK_W'(column(CHECK_W, i));
+        syndrome ^= CHECK_W'(COLUMNS[i]);
       end
     end
   end
@@ -33,7 +35,7 @@ module sgr_secded_dec
   // CORRECTION
   always_comb begin
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      flip[i] = (syndrome == CHECK_W'(column(CHECK_W, i)));
+      flip[i] = (syndrome == CHECK_W'(COLUMNS[i]));
     end
   end
 
@@ -43,6 +45,6 @@ module sgr_secded_dec
   assign single_o = (flip != '0) || ($countones(syndrome) == 1);
   assign double_o = (syndrome != '0) && !single_o;
 
-  `SGR_ASSERT_INIT(width_legal, CHECK_W <= MAX_CHECK_W)
+  `SGR_ASSERT_INIT(width_legal, CHECK_W <= MAX_CHECK_W && DATA_W <= MAX_DATA_W)
 
 endmodule

@@ -12,19 +12,21 @@ module sgr_secded_enc
   output logic [CODE_W-1:0] code_o
 );
 
+  localparam column_table_t COLUMNS = column_table(CHECK_W);
+
   logic [CHECK_W-1:0] check;
 
   always_comb begin
     check = '0;
     for (int unsigned i = 0; i < DATA_W; i++) begin
       if (data_i[i]) begin
-        check ^= CHECK_W'(column(CHECK_W, i));
+        check ^= CHECK_W'(COLUMNS[i]);
       end
     end
   end
 
   assign code_o = {check, data_i};
 
-  `SGR_ASSERT_INIT(width_legal, CHECK_W <= MAX_CHECK_W)
+  `SGR_ASSERT_INIT(width_legal, CHECK_W <= MAX_CHECK_W && DATA_W <= MAX_DATA_W)
 
 endmodule

@@ -225,7 +225,9 @@ module sgr_top
     .err_valid_o       (err_valid[3]),
     .err_slot_o        (err_slot[3]),
     .err_flags_o       (err_flags[3]),
-    .busy_o            (ingress_busy)
+    .busy_o            (ingress_busy),
+    .ecc_inject_i      (ecc_inject[ECC_CHIRP]),
+    .ecc_event_o       (ecc_event[ECC_CHIRP])
   );
 
   sgr_repair u_repair (
@@ -280,7 +282,9 @@ module sgr_top
     .abort_done_slot_o(abort_done_slot),
     .err_valid_o      (err_valid[0]),
     .err_slot_o       (err_slot[0]),
-    .err_flags_o      (err_flags[0])
+    .err_flags_o      (err_flags[0]),
+    .ecc_inject_i     (ecc_inject[ECC_TILE]),
+    .ecc_event_o      (ecc_event[ECC_TILE])
   );
 
   // MEMORY PORT

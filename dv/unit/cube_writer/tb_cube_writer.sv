@@ -43,6 +43,8 @@ module tb_cube_writer;
   logic                     err_valid;
   logic                     err_slot;
   err_flags_t               err_flags;
+  ecc_inject_t              ecc_inject;
+  ecc_event_t               ecc_event;
 
   sgr_cube_writer u_dut (
     .clk_i            (clk),
@@ -68,7 +70,9 @@ module tb_cube_writer;
     .abort_done_slot_o(abort_done_slot),
     .err_valid_o      (err_valid),
     .err_slot_o       (err_slot),
-    .err_flags_o      (err_flags)
+    .err_flags_o      (err_flags),
+    .ecc_inject_i     (ecc_inject),
+    .ecc_event_o      (ecc_event)
   );
 
   int errors = 0;
@@ -316,6 +320,194 @@ module tb_cube_writer;
     abort_cycle[frame]   = cycle;
   endtask
 
+  // ECC
+  // A double error passes the word on as read, so its samples are expected
+  // with the injected data bits flipped.
+  localparam int unsigned CODE_W = 72;  // 64 data and 8 check bits
+  localparam int unsigned TILE_ADDR_W = RANGE_W + 3;
+
+  logic [31:0] sample_flip[longint];  // by sample address
+  int want_corrected = 0;
+  int want_uncorrectable = 0;
+  int want_double_addr[$];
+  int got_corrected = 0;
+  int got_uncorrectable = 0;
+  int got_injected = 0;
+  int got_double_addr[$];
+  int shots_armed = 0;
+
+  function automatic logic [31:0] expected_sample(longint key, int frame, int c, int x, int r);
+    return sample_of(frame, c, x, r) ^ (sample_flip.exists(key) ? sample_flip[key] : 32'h0);
+  endfunction
+
+  // The testbench disarms a single shot on its injected pulse, as control does
+  always @(posedge clk) begin
+    if (rst_n) begin
+      got_corrected += int'(ecc_event.corrected);
+      got_uncorrectable += int'(ecc_event.uncorrectable);
+      if (ecc_event.uncorrectable > 3'd1) fail("two uncorrectable words in one beat");
+      if (ecc_event.uncorrectable != 0) got_double_addr.push_back(int'(ecc_event.addr));
+      if (ecc_event.injected && !ecc_inject.continuous) begin
+        got_injected++;
+        ecc_inject.armed <= 1'b0;
+      end
+    end
+  end
+
+  function automatic ecc_inject_t random_inject(bit continuous);
+    ecc_inject_t cfg;
+    cfg = '0;
+    cfg.armed = 1'b1;
+    cfg.continuous = continuous;
+    cfg.two_bits = $urandom_range(99) < 40;
+    cfg.bit_a = ECC_BIT_W'($urandom_range(CODE_W - 1));
+    do cfg.bit_b = ECC_BIT_W'($urandom_range(CODE_W - 1)); while (cfg.bit_b == cfg.bit_a);
+    return cfg;
+  endfunction
+
+  // Word m of a chirp in input order: pair m / N at bin bitrev(m mod N)
+  bit frame_double[int];  // by frame
+
+  task automatic model_flip(int frame, int slot, int tile, int chirp, int m, ecc_inject_t cfg);
+    int pair;
+    int bin;
+    int word;
+    int bank;
+    int addr;
+    logic [63:0] mask;
+    pair = m / N;
+    bin = bitrev(m % N, N_LOG2);
+    word = ((chirp % TILE_CHIRPS) << PAIR_W) | pair;
+    bank = (tile % 2) * 4 + word % 4;
+    addr = (bin << 3) | (word / 4);
+    mask = '0;
+    if (int'(cfg.bit_a) < 64) mask[cfg.bit_a] = 1'b1;
+    if (cfg.two_bits && int'(cfg.bit_b) < 64) mask[cfg.bit_b] = 1'b1;
+    if (cfg.two_bits) begin
+      frame_double[frame] = 1'b1;
+      want_uncorrectable++;
+      want_double_addr.push_back((bank << TILE_ADDR_W) | addr);
+      for (int k = 0; k < 2; k++) begin
+        longint key;
+        key = longint'(sample_addr(slot, chirp, 2 * pair + k, bin));
+        sample_flip[key] = mask[32*k+:32];
+      end
+    end else begin
+      want_corrected++;
+    end
+  endtask
+
+  // Beats are held back while the injection is armed, so the first write
+  // after it is the known one
+  task automatic arm(ecc_inject_t cfg);
+    flush_input();
+    repeat (3) @(posedge clk);
+    ecc_inject <= cfg;
+    if (cfg.armed && !cfg.continuous) shots_armed++;
+    @(posedge clk);
+  endtask
+
+  task automatic send_ecc_frame(int frame, int slot, int first_tile);
+    for (int c = 0; c < CHIRPS; c++) begin
+      bin_beat_t beats[$];
+      int        kind;
+      int        tile;
+      bin_beat_t b;
+      tile = first_tile + c / TILE_CHIRPS;
+      b = '0;
+      b.desc.frame = FRAME_W'(frame);
+      b.desc.slot = 1'(slot);
+      b.desc.chirp = CHIRP_W'(c);
+      b.desc.loop = LOOP_W'(c / NUM_TX);
+      b.desc.tx = TX_W'(c % NUM_TX);
+      b.desc.n_log2 = NLOG2_W'(N_LOG2);
+      b.desc.last_chirp = c == CHIRPS - 1;
+      for (int j = 0; j < NUM_PAIRS; j++) begin
+        for (int p = 0; p < N; p++) begin
+          b.pair = PAIR_W'(j);
+          b.bin = RANGE_W'(bitrev(p, N_LOG2));
+          b.last = j == NUM_PAIRS - 1 && p == N - 1;
+          b.sample[0] = sample_of(frame, c, 2 * j, int'(b.bin));
+          b.sample[1] = sample_of(frame, c, 2 * j + 1, int'(b.bin));
+          beats.push_back(b);
+        end
+      end
+      kind = $urandom_range(99);
+      if (kind < 20) begin
+        // Single shot
+        ecc_inject_t cfg;
+        int m;
+        m = $urandom_range(beats.size() - 1);
+        for (int i = 0; i < m; i++) send_beat(beats[i]);
+        cfg = random_inject(1'b0);
+        arm(cfg);
+        model_flip(frame, slot, tile, c, m, cfg);
+        for (int i = m; i < beats.size(); i++) send_beat(beats[i]);
+      end else if (kind < 30) begin
+        // Continuous over a run of words
+        ecc_inject_t cfg;
+        int m;
+        int len;
+        m = $urandom_range(beats.size() - 41);
+        len = $urandom_range(40, 1);
+        for (int i = 0; i < m; i++) send_beat(beats[i]);
+        cfg = random_inject(1'b1);
+        arm(cfg);
+        for (int i = m; i < m + len; i++) begin
+          send_beat(beats[i]);
+          model_flip(frame, slot, tile, c, i, cfg);
+        end
+        arm('0);
+        for (int i = m + len; i < beats.size(); i++) send_beat(beats[i]);
+      end else begin
+        foreach (beats[i]) send_beat(beats[i]);
+      end
+    end
+  endtask
+
+  task automatic check_ecc_frame(int f);
+    check_frame(f, 1);
+    if (front_done_count[f] != 1) fail($sformatf("front done of frame %0d", f));
+    if (last_err[f%2].ecc_double != frame_double[f]) begin
+      fail($sformatf("frame %0d ecc_double %0b expected %0b", f, last_err[f%2].ecc_double,
+                     frame_double[f]));
+    end
+  endtask
+
+  // Frames 0 and 1 back to back on both slots, then frame 2 on slot 0 again
+  task automatic run_ecc();
+    for (int f = 0; f < 3; f++) begin
+      claim_slot(f % 2, f);
+      ctx[f%2].frame = FRAME_W'(f);
+      frame_double[f] = 1'b0;
+      send_ecc_frame(f, f % 2, f * (CHIRPS / TILE_CHIRPS));
+      if (f == 1) begin
+        wait_idle();
+        check_ecc_frame(0);
+        check_ecc_frame(1);
+        sample_flip.delete();
+      end
+    end
+    wait_idle();
+    check_ecc_frame(2);
+    if (got_corrected != want_corrected) begin
+      fail($sformatf("%0d corrected words, expected %0d", got_corrected, want_corrected));
+    end
+    if (got_uncorrectable != want_uncorrectable) begin
+      fail($sformatf("%0d uncorrectable words, expected %0d", got_uncorrectable,
+                     want_uncorrectable));
+    end
+    if (got_injected != shots_armed) begin
+      fail($sformatf("%0d single-shot injections reported, %0d armed", got_injected, shots_armed));
+    end
+    want_double_addr.sort();
+    got_double_addr.sort();
+    if (got_double_addr != want_double_addr) begin
+      fail($sformatf("uncorrectable addresses %p, expected %p", got_double_addr, want_double_addr));
+    end
+    $display("ECC: %0d corrected, %0d uncorrectable words", got_corrected, got_uncorrectable);
+  endtask
+
   // CHECKS
   task automatic check_frame(int frame, bit expect_all);
     int slot;
@@ -339,7 +531,7 @@ module tb_cube_writer;
                      r,
                      mem_writes[key]
                      ));
-            end else if (mem[key] != sample_of(frame, c, x, r)) begin
+            end else if (mem[key] != expected_sample(key, frame, c, x, r)) begin
               if (wrong++ < 5)
                 fail($sformatf(
                      "frame %0d chirp %0d ch %0d bin %0d: %08h expected %08h",
@@ -348,8 +540,8 @@ module tb_cube_writer;
                      x,
                      r,
                      mem[key],
-                     sample_of(
-                         frame, c, x, r
+                     expected_sample(
+                         key, frame, c, x, r
                      )
                      ));
             end
@@ -378,6 +570,7 @@ module tb_cube_writer;
   // MAIN
   initial begin
     err_flags_t want;
+    ecc_inject = '0;
     in_beat = '0;
     abort = 1'b0;
     abort_slot = 1'b0;
@@ -394,6 +587,16 @@ module tb_cube_writer;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if ($test$plusargs("ecc")) begin
+      run_ecc();
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED with %0d errors", errors);
+      end
+      $finish;
+    end
 
     // Two frames back to back on both slots, one chirp flagged short
     claim_slot(0, 0);

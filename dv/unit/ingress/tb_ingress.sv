@@ -40,6 +40,8 @@ module tb_ingress;
   pair_beat_t                                  beat;
   logic       [   NUM_RX-1:0][           15:0] sat_count;
   logic                                        busy;
+  ecc_inject_t                                 ecc_inject;
+  ecc_event_t                                  ecc_event;
 
   sgr_ingress u_dut (
     .clk_i             (clk),
@@ -64,7 +66,9 @@ module tb_ingress;
     .beat_ready_i      (beat_ready),
     .beat_o            (beat),
     .sat_count_o       (sat_count),
-    .busy_o            (busy)
+    .busy_o            (busy),
+    .ecc_inject_i      (ecc_inject),
+    .ecc_event_o       (ecc_event)
   );
 
   int errors = 0;
@@ -118,12 +122,14 @@ module tb_ingress;
         end else if (requests[stub_requests].grant && slot_busy == 2'b11) begin
           fail("no free slot for a scripted grant");
         end
+        // Counts move with nonblocking writes, so the answer stays stable
+        // while the block samples it on this edge
         if (frame_grant) begin
           slot_busy[frame_slot] <= 1'b1;
           slot_frame[frame_slot] = stub_grants;
-          stub_grants++;
+          stub_grants <= stub_grants + 1;
         end
-        stub_requests++;
+        stub_requests <= stub_requests + 1;
       end
       if (frame_end) begin
         slot_busy[frame_end_slot] <= 1'b0;
@@ -265,7 +271,10 @@ module tb_ingress;
     bit short_flag;
     bit slot_error;
     bit sat;
+    int half;  // chirp buffer half, modelled only in the ECC scenario
     logic [AXIS_DATA_W-1:0] data[NUM_PORTS][RANGE_MAX];
+    int ecc_kind[int];  // by port * RANGE_MAX + index: 1 single, 2 double error
+    logic [AXIS_DATA_W-1:0] ecc_flip[int];  // data bits flipped in the stored word
   endclass
 
   typedef struct {
@@ -296,6 +305,58 @@ module tb_ingress;
   function automatic int total_chirps(int f);
     return NUM_TX << mframes[f].l_log2;
   endfunction
+
+  // ECC INJECTION MODEL
+  // An armed single shot flips the lowest-numbered bank written in the first
+  // cycle with a write, a continuous injection every write while armed. The
+  // scenario arms only inside gaps of every port, so the order of writes in
+  // the model is the order in the chirp buffer.
+  localparam int unsigned CODE_W = 137;  // 128 data and 9 check bits
+
+  typedef struct {
+    int key;
+    int port;
+    int index;
+  } mwrite_t;
+
+  mwrite_t     cycle_writes[$];
+  ecc_inject_t model_inject = '0;
+  bit          model_shot_spent = 1'b0;
+  int          next_half = 0;
+  int          shots_armed = 0;
+
+  function automatic logic [AXIS_DATA_W-1:0] data_flip(ecc_inject_t cfg);
+    logic [AXIS_DATA_W-1:0] m;
+    m = '0;
+    if (int'(cfg.bit_a) < AXIS_DATA_W) m[cfg.bit_a] = 1'b1;
+    if (cfg.two_bits && int'(cfg.bit_b) < AXIS_DATA_W) m[cfg.bit_b] = 1'b1;
+    return m;
+  endfunction
+
+  task automatic model_flip(mwrite_t w, ecc_inject_t cfg);
+    int slot_key;
+    slot_key = w.port * RANGE_MAX + w.index;
+    mchirps[w.key].ecc_kind[slot_key] = cfg.two_bits ? 2 : 1;
+    mchirps[w.key].ecc_flip[slot_key] = data_flip(cfg);
+  endtask
+
+  task automatic model_inject_cycle();
+    if (model_inject.armed && model_inject.continuous) begin
+      foreach (cycle_writes[i]) model_flip(cycle_writes[i], model_inject);
+    end else if (model_inject.armed && !model_shot_spent && cycle_writes.size() != 0) begin
+      int best = 0;
+      for (int i = 1; i < cycle_writes.size(); i++) begin
+        int bank_i;
+        int bank_best;
+        bank_i = mchirps[cycle_writes[i].key].half * NUM_PORTS + cycle_writes[i].port;
+        bank_best = mchirps[cycle_writes[best].key].half * NUM_PORTS + cycle_writes[best].port;
+        if (bank_i < bank_best) best = i;
+      end
+      model_flip(cycle_writes[best], model_inject);
+      model_shot_spent = 1'b1;
+    end
+    cycle_writes.delete();
+  endtask
 
   task automatic model_close(int p, bit short_flag);
     int key;
@@ -339,6 +400,7 @@ module tb_ingress;
   task automatic model_write(int p, item_t it);
     int key;
     key = chirp_key(mports[p].frame, mports[p].chirp);
+    cycle_writes.push_back('{key: key, port: p, index: mports[p].count});
     mchirps[key].data[p][mports[p].count] = it.data;
     for (int c = 0; c < 4; c++) begin
       logic signed [15:0] i;
@@ -366,6 +428,8 @@ module tb_ingress;
       mc.short_flag = 1'b0;
       mc.slot_error = 1'b0;
       mc.sat = 1'b0;
+      mc.half = next_half;
+      next_half ^= 1;
       for (int q = 0; q < NUM_PORTS; q++) begin
         mc.count[q]  = 0;
         mc.closed[q] = 1'b0;
@@ -465,12 +529,14 @@ module tb_ingress;
         if (!requested[p]) mports[p].behind = 1'b1;
       end
     end
+    model_inject_cycle();
   endtask
 
   // RESET IN TRAFFIC
   // The block is reset before the item at a given position, and the model
   // forgets the open frame, which produces no further event.
   int reset_at[int];  // item position to reset length in cycles
+  ecc_inject_t inject_at[int];  // item position to injection setting
   int items_driven = 0;
 
   task automatic put_reset(int cycles);
@@ -511,6 +577,12 @@ module tb_ingress;
       item_t items[NUM_PORTS];
       bit any = 1'b0;
       if (reset_at.exists(items_driven)) apply_reset(reset_at[items_driven]);
+      if (inject_at.exists(items_driven)) begin
+        ecc_inject <= inject_at[items_driven];
+        model_inject = inject_at[items_driven];
+        model_shot_spent = 1'b0;
+        if (inject_at[items_driven].armed && !inject_at[items_driven].continuous) shots_armed++;
+      end
       items_driven++;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (port_items[p].size() != 0) begin
@@ -556,6 +628,11 @@ module tb_ingress;
   endfunction
 
   int got_frames_long[int];  // frame number to OR of chirp_long
+  bit check_double_seen = 1'b0;  // uncorrectable word met in the chirp being checked
+  int want_corrected = 0;
+  int want_uncorrectable = 0;
+  int want_double_addr[$];
+  int double_chirps = 0;
   int check_key = -1;
   int check_pair = 0;
   int check_index = 0;
@@ -582,8 +659,8 @@ module tb_ingress;
                u_dut.reading_q);
       $display(
           "  rd_active %b half %0d pair %0d index %0d out_valid %b out_last %b closed %b counts %p",
-          u_dut.rd_active_q, u_dut.rd_half_q, u_dut.rd_pair_q, u_dut.rd_index_q, u_dut.out_valid_q,
-          u_dut.out_last_q, u_dut.bank_closed_q, u_dut.bank_count_q);
+          u_dut.rd_active_q, u_dut.rd_half_q, u_dut.rd_pair_q, u_dut.rd_index_q, u_dut.head_valid,
+          u_dut.head_last, u_dut.bank_closed_q, u_dut.bank_count_q);
     end
   end
 
@@ -621,6 +698,7 @@ module tb_ingress;
         );
       check_pair  = 0;
       check_index = 0;
+      check_double_seen = 1'b0;
     end
     mc = mchirps[check_key];
     f  = mc.frame;
@@ -663,6 +741,28 @@ module tb_ingress;
     end
     if (beat.last != (check_pair == NUM_PAIRS - 1 && check_index == n - 1)) fail("last flag");
 
+    // Each word is read once per channel pair it holds, unless it is zero filled
+    begin
+      int p;
+      int word_key;
+      p = check_pair / 2;
+      word_key = p * RANGE_MAX + check_index;
+      if (!mc.slot_error && check_index < mc.count[p] && mc.ecc_kind.exists(word_key)) begin
+        if (mc.ecc_kind[word_key] == 2) begin
+          if (!check_double_seen) double_chirps++;
+          check_double_seen = 1'b1;
+          want_uncorrectable++;
+          want_double_addr.push_back((mc.half * NUM_PORTS + p) * RANGE_MAX + check_index);
+        end else begin
+          want_corrected++;
+        end
+      end
+    end
+    if (beat.desc.err.ecc_double != check_double_seen) begin
+      fail($sformatf("ecc_double %0b expected %0b on chirp %0d pair %0d index %0d",
+                     beat.desc.err.ecc_double, check_double_seen, mc.chirp, check_pair, check_index));
+    end
+
     for (int k = 0; k < 2; k++) begin
       int x;
       int p;
@@ -676,6 +776,10 @@ module tb_ingress;
       sum_q = 0;
       if (!mc.slot_error) begin
         if (check_index < mc.count[p]) want = mc.data[p][check_index][32*(x%4)+:32];
+        if (check_index < mc.count[p] && mc.ecc_kind.exists(p * RANGE_MAX + check_index) &&
+            mc.ecc_kind[p*RANGE_MAX+check_index] == 2) begin
+          want ^= mc.ecc_flip[p*RANGE_MAX+check_index][32*(x%4)+:32];
+        end
         for (int j = 0; j < mc.count[p]; j++) begin
           sum_i += longint'($signed(mc.data[p][j][32*(x%4)+:16]));
           sum_q += longint'($signed(mc.data[p][j][32*(x%4)+16+:16]));
@@ -722,6 +826,47 @@ module tb_ingress;
     end else begin
       check_index++;
     end
+  endtask
+
+  // ECC EVENTS
+  // The testbench stands in for control: it disarms a single shot on its
+  // injected pulse.
+  int got_corrected = 0;
+  int got_uncorrectable = 0;
+  int got_injected = 0;
+  int got_double_addr[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      got_corrected += int'(ecc_event.corrected);
+      got_uncorrectable += int'(ecc_event.uncorrectable);
+      if (ecc_event.uncorrectable > 3'd1) fail("two uncorrectable reads in one cycle");
+      if (ecc_event.uncorrectable != 0) got_double_addr.push_back(int'(ecc_event.addr));
+      if (ecc_event.injected && !ecc_inject.continuous) begin
+        got_injected++;
+        ecc_inject.armed <= 1'b0;
+      end
+    end
+  end
+
+  task automatic check_ecc();
+    if (got_corrected != want_corrected) begin
+      fail($sformatf("%0d corrected reads, expected %0d", got_corrected, want_corrected));
+    end
+    if (got_uncorrectable != want_uncorrectable) begin
+      fail($sformatf("%0d uncorrectable reads, expected %0d", got_uncorrectable,
+                     want_uncorrectable));
+    end
+    if (got_injected != shots_armed) begin
+      fail($sformatf("%0d single-shot injections reported, %0d armed", got_injected, shots_armed));
+    end
+    want_double_addr.sort();
+    got_double_addr.sort();
+    if (got_double_addr != want_double_addr) begin
+      fail($sformatf("uncorrectable addresses %p, expected %p", got_double_addr, want_double_addr));
+    end
+    $display("ECC: %0d corrected, %0d uncorrectable reads, %0d chirps flagged ecc_double",
+             got_corrected, got_uncorrectable, double_chirps);
   endtask
 
   // FRAME EVENTS
@@ -1034,9 +1179,79 @@ module tb_ingress;
     drive_all();
   endtask
 
+  // Random single and double errors, and continuous runs, written into
+  // chirps that pause on every port while the injection is armed or disarmed
+  localparam int unsigned ECC_GAP = 14;
+  localparam int unsigned ECC_ARM_AT = 7;  // items into a gap, clear of writes on both sides
+
+  function automatic ecc_inject_t random_inject(bit continuous);
+    ecc_inject_t cfg;
+    cfg = '0;
+    cfg.armed = 1'b1;
+    cfg.continuous = continuous;
+    cfg.two_bits = $urandom_range(99) < 50;
+    cfg.bit_a = ECC_BIT_W'($urandom_range(CODE_W - 1));
+    do cfg.bit_b = ECC_BIT_W'($urandom_range(CODE_W - 1)); while (cfg.bit_b == cfg.bit_a);
+    return cfg;
+  endfunction
+
+  task automatic put_ecc_chirp(int frame, int chirp, bit fs, int n, int chirp_period);
+    int kind;
+    int gap_at[$];
+    int base;
+    kind = $urandom_range(99);
+    if (kind < 25) begin
+      gap_at.push_back($urandom_range(n - 8, 4));
+    end else if (kind < 50) begin
+      gap_at.push_back($urandom_range(n / 2, 4));
+      gap_at.push_back($urandom_range(n - 4, n / 2 + 4));
+    end
+    align_ports();
+    base = port_items[0].size();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int used = 0;
+      int tx;
+      tx = chirp % NUM_TX;
+      for (int k = 0; k < n; k++) begin
+        foreach (gap_at[g]) begin
+          if (k == gap_at[g]) begin
+            int extra;
+            extra = $urandom_range(3);
+            put_idle(p, ECC_GAP + extra);
+            used += ECC_GAP + extra;
+          end
+        end
+        port_items[p].push_back(
+            beat_item(p, frame, chirp, k, fs && k == 0, k == 0, tx, k == n - 1));
+        used++;
+      end
+      put_idle(p, chirp_period - used);
+    end
+    // Arm at the first gap, and with two gaps run continuously until the second
+    if (gap_at.size() == 1) begin
+      inject_at[base+gap_at[0]+ECC_ARM_AT] = random_inject(1'b0);
+    end else if (gap_at.size() == 2) begin
+      inject_at[base+gap_at[0]+ECC_ARM_AT] = random_inject(1'b1);
+      inject_at[base+gap_at[1]+ECC_GAP+ECC_ARM_AT+3] = '0;
+    end
+  endtask
+
+  task automatic run_ecc();
+    int n;
+    n = n_default;
+    period = n * NUM_RX + 64 + 2 * (ECC_GAP + 3);
+    for (int f = 0; f < 3; f++) begin
+      requests.push_back(req(1, 7, 1));
+      for (int c = 0; c < (NUM_TX << 1); c++) put_ecc_chirp(data_frame, c, c == 0, n, period);
+      data_frame++;
+    end
+    drive_all();
+  endtask
+
   // MAIN
   initial begin
     string scenario;
+    ecc_inject = '0;
     tvalid = '0;
     tdata  = '0;
     tuser  = '0;
@@ -1062,12 +1277,14 @@ module tb_ingress;
     case (scenario)
       "framing": run_framing();
       "skew": run_skew();
+      "ecc": run_ecc();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 
     // Drain
     repeat (6 * period) @(posedge clk);
     check_frames();
+    check_ecc();
     $display(
         "%0d chirps checked, %0d beats of aborted frames skipped, %0d frames ended, %0d aborted",
         chirps_checked, beats_skipped, got_ends.size(), got_aborts.size());
