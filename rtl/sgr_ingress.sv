@@ -56,8 +56,9 @@ module sgr_ingress
 
   // INPUT REGISTERS
   // Stage A holds the raw beat and decides on a frame request. Stage B is the
-  // cycle in which the request is on frame_start_o, so the combinational
-  // answer of the sequencer arrives together with the beat.
+  // cycle in which the request is on frame_start_o, and the sequencer's
+  // combinational answer is registered with the beat into stage C, where the
+  // framers run. The answer port thus never reaches a framer decision.
   logic [NUM_PORTS-1:0]                  a_valid_q;
   logic [NUM_PORTS-1:0][     WORD_W-1:0] a_data_q;
   logic [NUM_PORTS-1:0][AXIS_USER_W-1:0] a_user_q;
@@ -67,6 +68,11 @@ module sgr_ingress
   logic [NUM_PORTS-1:0][AXIS_USER_W-1:0] b_user_q;
   logic [NUM_PORTS-1:0]                  b_last_q;
   logic [NUM_PORTS-1:0]                  b_request_q;  // port asked for the frame now requested
+  logic [NUM_PORTS-1:0]                  c_valid_q;
+  logic [NUM_PORTS-1:0][     WORD_W-1:0] c_data_q;
+  logic [NUM_PORTS-1:0][AXIS_USER_W-1:0] c_user_q;
+  logic [NUM_PORTS-1:0]                  c_last_q;
+  logic [NUM_PORTS-1:0]                  c_request_q;
 
   logic [NUM_PORTS-1:0]                  a_request;
   logic [NUM_PORTS-1:0] behind_q, behind_d;  // port has not yet entered the latest frame
@@ -77,10 +83,14 @@ module sgr_ingress
       a_valid_q   <= '0;
       b_valid_q   <= '0;
       b_request_q <= '0;
+      c_valid_q   <= '0;
+      c_request_q <= '0;
     end else begin
       a_valid_q   <= s_axis_tvalid_i & s_axis_tready_o;
       b_valid_q   <= a_valid_q;
       b_request_q <= a_request;
+      c_valid_q   <= b_valid_q;
+      c_request_q <= b_request_q;
     end
   end
 
@@ -91,6 +101,9 @@ module sgr_ingress
     b_data_q <= a_data_q;
     b_user_q <= a_user_q;
     b_last_q <= a_last_q;
+    c_data_q <= b_data_q;
+    c_user_q <= b_user_q;
+    c_last_q <= b_last_q;
   end
 
   // The reset comes from the synchronizer flops, so TREADY is a registered signal
@@ -108,6 +121,37 @@ module sgr_ingress
     assign a_request[p] = a_valid_q[p] && a_user_q[p][TUSER_FRAME_BIT] && !behind;
   end
 
+  // SEQUENCER ANSWER
+  logic               grant_q;
+  logic               grant_slot_q;
+  logic [FRAME_W-1:0] grant_num_q;
+  logic [NLOG2_W-1:0] grant_n_log2_q;
+  logic [CHIRP_W-1:0] grant_last_chirp_q;
+  logic [       15:0] grant_timeout_q;
+  logic               answer_active;
+
+  assign answer_active = |c_request_q;
+
+  // Chirps per frame are L * NUM_TX = 12 * L, so the last index is 8L + 4L - 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+      grant_slot_q <= 1'b0;
+      grant_num_q <= '0;
+      grant_n_log2_q <= '0;
+      grant_last_chirp_q <= '0;
+      grant_timeout_q <= '0;
+    end else if (request_active) begin
+      grant_q <= frame_grant_i;
+      grant_slot_q <= frame_slot_i;
+      grant_num_q <= frame_num_i;
+      grant_n_log2_q <= frame_prof_i.n_log2;
+      grant_last_chirp_q <= (CHIRP_W'(8) << frame_prof_i.l_log2) +
+          (CHIRP_W'(4) << frame_prof_i.l_log2) - CHIRP_W'(1);
+      grant_timeout_q <= frame_prof_i.chirp_timeout;
+    end
+  end
+
   // LATEST FRAME
   logic                 latest_granted_q;
   logic                 latest_slot_q;
@@ -118,7 +162,7 @@ module sgr_ingress
   always_comb begin
     request_half = 1'b0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (b_request_q[p]) begin
+      if (c_request_q[p]) begin
         request_half = port_half[p];
       end
     end
@@ -129,40 +173,36 @@ module sgr_ingress
       latest_granted_q <= 1'b0;
       latest_slot_q <= 1'b0;
       latest_half_q <= 1'b0;
-    end else if (request_active) begin
-      latest_granted_q <= frame_grant_i;
-      latest_slot_q <= frame_slot_i;
+    end else if (answer_active) begin
+      latest_granted_q <= grant_q;
+      latest_slot_q <= grant_slot_q;
       latest_half_q <= request_half;
     end
   end
 
   // FRAME RECORDS BY SLOT
-  logic [        1:0]                rec_valid_q;
-  logic [        1:0][  FRAME_W-1:0] rec_frame_q;
-  logic [        1:0][  NLOG2_W-1:0] rec_n_log2_q;
-  logic [        1:0][  CHIRP_W-1:0] rec_last_chirp_q;
-  logic [        1:0][         15:0] rec_timeout_q;
-  logic [        1:0][NUM_PORTS-1:0] rec_done_q;
-  logic [        1:0][  FRAME_W-1:0] rec_frame;
-  logic [        1:0][  NLOG2_W-1:0] rec_n_log2;
-  logic [        1:0][  CHIRP_W-1:0] rec_last_chirp;
-  logic [        1:0][         15:0] rec_timeout;
-  logic [        1:0]                rec_live;
-  logic                              grant_now;
-  logic [CHIRP_W-1:0]                grant_last_chirp;
+  logic [1:0]                rec_valid_q;
+  logic [1:0][  FRAME_W-1:0] rec_frame_q;
+  logic [1:0][  NLOG2_W-1:0] rec_n_log2_q;
+  logic [1:0][  CHIRP_W-1:0] rec_last_chirp_q;
+  logic [1:0][         15:0] rec_timeout_q;
+  logic [1:0][NUM_PORTS-1:0] rec_done_q;
+  logic [1:0][  FRAME_W-1:0] rec_frame;
+  logic [1:0][  NLOG2_W-1:0] rec_n_log2;
+  logic [1:0][  CHIRP_W-1:0] rec_last_chirp;
+  logic [1:0][         15:0] rec_timeout;
+  logic [1:0]                rec_live;
+  logic                      grant_now;
 
-  // Chirps per frame are L * NUM_TX = 12 * L, so the last index is 8L + 4L - 1
-  assign grant_now = request_active && frame_grant_i;
-  assign grant_last_chirp = (CHIRP_W'(8) << frame_prof_i.l_log2) +
-      (CHIRP_W'(4) << frame_prof_i.l_log2) - CHIRP_W'(1);
+  assign grant_now = answer_active && grant_q;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      if (grant_now && frame_slot_i == 1'(s)) begin
-        rec_frame[s] = frame_num_i;
-        rec_n_log2[s] = frame_prof_i.n_log2;
-        rec_last_chirp[s] = grant_last_chirp;
-        rec_timeout[s] = frame_prof_i.chirp_timeout;
+      if (grant_now && grant_slot_q == 1'(s)) begin
+        rec_frame[s] = grant_num_q;
+        rec_n_log2[s] = grant_n_log2_q;
+        rec_last_chirp[s] = grant_last_chirp_q;
+        rec_timeout[s] = grant_timeout_q;
         rec_live[s] = 1'b1;
       end else begin
         rec_live[s] = rec_valid_q[s];
@@ -206,14 +246,14 @@ module sgr_ingress
     sgr_ingress_port u_port (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .beat_valid_i    (b_valid_q[p]),
-      .beat_frame_i    (b_user_q[p][TUSER_FRAME_BIT]),
-      .beat_chirp_i    (b_user_q[p][TUSER_CHIRP_BIT]),
-      .beat_tx_i       (b_user_q[p][TUSER_TX_LSB+:TX_W]),
-      .beat_last_i     (b_last_q[p]),
-      .enter_granted_i (b_request_q[p] ? frame_grant_i : latest_granted_q),
-      .enter_slot_i    (b_request_q[p] ? frame_slot_i : latest_slot_q),
-      .enter_half_i    (b_request_q[p] ? request_half : latest_half_q),
+      .beat_valid_i    (c_valid_q[p]),
+      .beat_frame_i    (c_user_q[p][TUSER_FRAME_BIT]),
+      .beat_chirp_i    (c_user_q[p][TUSER_CHIRP_BIT]),
+      .beat_tx_i       (c_user_q[p][TUSER_TX_LSB+:TX_W]),
+      .beat_last_i     (c_last_q[p]),
+      .enter_granted_i (c_request_q[p] ? grant_q : latest_granted_q),
+      .enter_slot_i    (c_request_q[p] ? grant_slot_q : latest_slot_q),
+      .enter_half_i    (c_request_q[p] ? request_half : latest_half_q),
       .rec_frame_i     (rec_frame),
       .rec_n_log2_i    (rec_n_log2),
       .rec_last_chirp_i(rec_last_chirp),
@@ -247,10 +287,11 @@ module sgr_ingress
     );
   end
 
+  // A port enters on its frame-start beat in stage B, before its framer sees it
   always_comb begin
     behind_d = behind_q;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_enter[p]) begin
+      if (b_valid_q[p] && b_user_q[p][TUSER_FRAME_BIT]) begin
         behind_d[p] = 1'b0;
       end
     end
@@ -365,7 +406,7 @@ module sgr_ingress
             rec_done_q[s][p] <= 1'b1;
           end
         end
-        if (grant_now && frame_slot_i == 1'(s)) begin
+        if (grant_now && grant_slot_q == 1'(s)) begin
           rec_valid_q[s] <= 1'b1;
           rec_done_q[s]  <= '0;
         end
@@ -413,7 +454,7 @@ module sgr_ingress
       cplx_t sample;
       logic  sat_i;
       logic  sat_q;
-      assign sample = b_data_q[p][32*c+:32];
+      assign sample = c_data_q[p][32*c+:32];
       assign sat_i = sample.i == 16'sh8000 || sample.i == 16'sh7fff;
       assign sat_q = sample.q == 16'sh8000 || sample.q == 16'sh7fff;
       assign sat_inc[p][c] = 2'(sat_i || sat_q);
@@ -540,7 +581,7 @@ module sgr_ingress
       sum_t [1:0] sum_i_q;
       sum_t [1:0] sum_q_q;
 
-      assign sample = b_data_q[p][32*c+:32];
+      assign sample = c_data_q[p][32*c+:32];
 
       always_ff @(posedge clk_i) begin
         if (port_write[p]) begin
@@ -653,7 +694,7 @@ module sgr_ingress
     .write_i      (port_write),
     .write_half_i (port_write_half),
     .write_addr_i (port_write_addr),
-    .write_data_i (b_data_q),
+    .write_data_i (c_data_q),
     .read_ready_o (rd_ready),
     .read_i       (rd_issue),
     .read_half_i  (rd_half_q),
@@ -797,7 +838,7 @@ module sgr_ingress
                            && $stable(beat_o.index) && $stable(beat_o.pair))
   `SGR_ASSERT(one_end_per_cycle, end_now != 2'b11)
   `SGR_ASSERT(end_not_overlapping, end_now != '0 |-> !end_stage_q)
-  `SGR_ASSERT(grant_into_free_record, grant_now |-> !rec_valid_q[frame_slot_i])
+  `SGR_ASSERT(grant_into_free_record, grant_now |-> !rec_valid_q[grant_slot_q])
   `SGR_ASSERT(read_only_complete_half, rd_start |-> complete[rd_candidate])
   `SGR_ASSERT(read_half_in_use, rd_active_q |-> tag_valid_q[rd_half_q] && reading_q[rd_half_q])
   `SGR_ASSERT_KNOWN(beat_valid_known, beat_valid_o)
