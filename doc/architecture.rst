@@ -140,7 +140,7 @@ Memories
      - range window, Doppler window, calibration, channel map, two banks each, single port
      - none
 
-The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. SECDED encoders and decoders exist as shared modules, and the ECC logic in the three protected memories is not built yet (see the known issues).
+The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a four-entry queue, so a read is issued only against a free queue entry and the rate is kept. The plane buffer's ECC is not built yet (see the known issues).
 
 Budgets
 -------

@@ -707,6 +707,35 @@ Errors
    * - ring full
      - point-cloud writer stalls, ``STATUS.RING_FULL``
 
+ECC
+~~~
+
+The chirp buffer and the tile buffers keep every word with Hsiao SECDED check bits, placed above the data in the code word. A chirp-buffer word is one port's beat of 128 bits with 9 check bits (137 bits). A tile-buffer word is two samples of 64 bits with 8 check bits (72 bits). Every word read is checked in the read pipeline, at full rate:
+
+- A single-bit error, in a data or a check bit, is corrected. The data goes on unchanged and the read counts as corrected.
+- A double-bit error cannot be corrected. The word goes on as read, the read counts as uncorrectable and the frame is flagged ``ecc_double``. The frame still completes.
+
+In ingress the flag is set on the beat that carries the word and on every later beat of its chirp, and so reaches the frame through the cube writer. In the cube writer it is set in the frame's error flags given at its completion. A chirp-buffer word is read once for each of the two channel pairs that it holds, so it counts twice. Samples that are zero filled (past a short chirp's end, or a slot error) are not read and count nothing. A tile-buffer word is read once, when its beat is written to DRAM. Beats that the cube writer has read ahead of an aborted tile may be counted but never flag a frame.
+
+Each memory reports every cycle the number of corrected and of uncorrectable reads in that cycle and the address of one uncorrectable word (the lowest bank, where a tile-buffer beat has several), with the bank in the bits above the word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - bank
+     - word
+   * - chirp buffer
+     - ``half * NUM_RX/4 + port``
+     - sample index, ``log2(RANGE_MAX)`` bits
+   * - tile buffer
+     - ``tile * 4 + w mod 4``
+     - ``bin * 8 + w / 4``, ``log2(RANGE_MAX) + 3`` bits
+
+Here ``w = (chirp mod (64/NUM_RX)) * NUM_RX/2 + pair`` is the word of a channel pair's bin in its tile, and the tiles are filled alternately from tile 0 after reset.
+
+An injection flips ``bit_a``, and ``bit_b`` as well with ``two_bits``, of the code word as it is written (bits 0 up are data, the check bits follow). An index past the code word flips nothing. A single shot takes the first write after it is armed. Where several banks are written in that cycle, the lowest-numbered bank takes it. ``injected`` then pulses for one cycle, and the memory takes no further single shot until ``armed`` has been cleared. A continuous injection flips every write of every bank while it is armed, and ``injected`` is set once for each cycle with a write.
+
 Reset
 -----
 
