@@ -633,6 +633,8 @@ module tb_ingress;
   int want_uncorrectable = 0;
   int want_double_addr[$];
   int double_chirps = 0;
+  longint chirp_first_cycle = 0;
+  longint chirp_span_max = 0;  // cycles from a chirp's first beat out to its last
   int check_key = -1;
   int check_pair = 0;
   int check_index = 0;
@@ -699,6 +701,7 @@ module tb_ingress;
       check_pair  = 0;
       check_index = 0;
       check_double_seen = 1'b0;
+      chirp_first_cycle = longint'(cycle);
     end
     mc = mchirps[check_key];
     f  = mc.frame;
@@ -822,6 +825,9 @@ module tb_ingress;
       if (check_pair == NUM_PAIRS) begin
         check_key = -1;
         chirps_checked++;
+        if (longint'(cycle) - chirp_first_cycle + 1 > chirp_span_max) begin
+          chirp_span_max = longint'(cycle) - chirp_first_cycle + 1;
+        end
       end
     end else begin
       check_index++;
@@ -1248,6 +1254,17 @@ module tb_ingress;
     drive_all();
   endtask
 
+  // Read rate: 512-sample chirps read out with the consumer always ready
+  task automatic run_rate();
+    int n;
+    n = 512;
+    period = n * NUM_RX / 2 + n + 64;
+    ready_percent = 100;
+    requests.push_back(req(1, 9, 1));
+    put_frame(plain_plan(1, n), period);
+    drive_all();
+  endtask
+
   // MAIN
   initial begin
     string scenario;
@@ -1278,6 +1295,7 @@ module tb_ingress;
       "framing": run_framing();
       "skew": run_skew();
       "ecc": run_ecc();
+      "rate": run_rate();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 
@@ -1285,6 +1303,10 @@ module tb_ingress;
     repeat (6 * period) @(posedge clk);
     check_frames();
     check_ecc();
+    $display("longest chirp read out in %0d cycles", chirp_span_max);
+    if (scenario == "rate" && chirp_span_max != longint'(NUM_PAIRS << 9)) begin
+      fail($sformatf("chirp read out in %0d cycles, expected %0d", chirp_span_max, NUM_PAIRS << 9));
+    end
     $display(
         "%0d chirps checked, %0d beats of aborted frames skipped, %0d frames ended, %0d aborted",
         chirps_checked, beats_skipped, got_ends.size(), got_aborts.size());
