@@ -888,25 +888,6 @@ Every case of this table except the full ring sets its bit in ``ERR_STATUS`` (se
 ECC
 ~~~
 
-Control counts the ECC events of each protected memory ``m`` (0 chirp buffer, 1 tile buffers, 2 plane buffers):
-
-- ``ECC_CORRECTED[m]`` counts the reads whose single error was corrected, and ``ECC_UNCORRECTED[m]`` the reads with a double error. A memory can report several reads in one cycle, and each read counts.
-- ``ECC_ERR_ADDR[m]`` holds the bank and word of the first double error since reset or since the last clear of the memory, with ``VALID`` set. Later double errors leave it unchanged.
-- A write of 1 to bit ``m`` of ``ECC_CLEAR`` zeroes both counts of memory ``m`` and its ``VALID``. Events reach the counts one cycle after the memory reports them, and an event that reaches them in the cycle of a clear is counted after the clear.
-- A corrected read sets ``ERR_STATUS.ecc_corrected`` and a double error sets ``ERR_STATUS.ecc_double``. The unit that read the word flags ``ecc_double`` for the frame it belongs to.
-
-``ECC_INJECT`` corrupts stored code words on purpose, so that software can test the error paths of a part in the field. A write with ``ARM`` set selects the memory ``MEMORY`` and code word bit ``BIT_A``, and with ``TWO_BITS`` also bit ``BIT_B``. Bits are numbered from data bit 0, with the check bits above the data bits.
-
-- The next write into the selected memory stores its code word with the selected bits inverted. ``ARM`` returns to 0 in the cycle after that write, so exactly one write is corrupted.
-- With ``CONTINUOUS`` set every write into the memory is corrupted, until software writes ``ARM`` to 0.
-- A write of ``ECC_INJECT`` in the cycle in which an injection is made takes effect, and that injection does not clear the new ``ARM``.
-- ``MEMORY`` 3 arms nothing. ``BIT_B`` must differ from ``BIT_A``, and a bit number beyond the code word flips nothing.
-
-One inverted bit is corrected when the word is read and counts in ``ECC_CORRECTED``, two count in ``ECC_UNCORRECTED``. A word that is overwritten before it is read counts nothing.
-
-ECC
-~~~
-
 The chirp buffer and the tile buffers keep every word with Hsiao SECDED check bits, placed above the data in the code word. A chirp-buffer word is one port's beat of 128 bits with 9 check bits (137 bits). A tile-buffer word is two samples of 64 bits with 8 check bits (72 bits). Every word read is checked in the read pipeline, at full rate:
 
 - A single-bit error, in a data or a check bit, is corrected. The data goes on unchanged and the read counts as corrected.
@@ -932,6 +913,22 @@ Each memory reports every cycle the number of corrected and of uncorrectable rea
 Here ``w = (chirp mod (64/NUM_RX)) * NUM_RX/2 + pair`` is the word of a channel pair's bin in its tile, and the tiles are filled alternately from tile 0 after reset.
 
 An injection flips ``bit_a``, and ``bit_b`` as well with ``two_bits``, of the code word as it is written (bits 0 up are data, the check bits follow). An index past the code word flips nothing. A single shot takes the first write after it is armed. Where several banks are written in that cycle, the lowest-numbered bank takes it. ``injected`` then pulses for one cycle, and the memory takes no further single shot until ``armed`` has been cleared. A continuous injection flips every write of every bank while it is armed, and ``injected`` is set once for each cycle with a write.
+
+Control counts the ECC events of each protected memory ``m`` (0 chirp buffer, 1 tile buffers, 2 plane buffers):
+
+- ``ECC_CORRECTED[m]`` counts the reads whose single error was corrected, and ``ECC_UNCORRECTED[m]`` the reads with a double error. A memory can report several reads in one cycle, and each read counts.
+- ``ECC_ERR_ADDR[m]`` holds the bank and word of the first double error since reset or since the last clear of the memory, with ``VALID`` set. Later double errors leave it unchanged.
+- A write of 1 to bit ``m`` of ``ECC_CLEAR`` zeroes both counts of memory ``m`` and its ``VALID``. Events reach the counts one cycle after the memory reports them, and an event that reaches them in the cycle of a clear is counted after the clear.
+- A corrected read sets ``ERR_STATUS.ecc_corrected`` and a double error sets ``ERR_STATUS.ecc_double``. The unit that read the word flags ``ecc_double`` for the frame it belongs to.
+
+``ECC_INJECT`` corrupts stored code words on purpose, so that software can test the error paths of a part in the field. A write with ``ARM`` set selects the memory ``MEMORY`` and code word bit ``BIT_A``, and with ``TWO_BITS`` also bit ``BIT_B``. Bits are numbered from data bit 0, with the check bits above the data bits.
+
+- The next write into the selected memory stores its code word with the selected bits inverted. ``ARM`` returns to 0 in the cycle after that write, so exactly one write is corrupted.
+- With ``CONTINUOUS`` set every write into the memory is corrupted, until software writes ``ARM`` to 0.
+- A write of ``ECC_INJECT`` in the cycle in which an injection is made takes effect, and that injection does not clear the new ``ARM``.
+- ``MEMORY`` 3 arms nothing. ``BIT_B`` must differ from ``BIT_A``, and a bit number beyond the code word flips nothing.
+
+One inverted bit is corrected when the word is read and counts in ``ECC_CORRECTED``, two count in ``ECC_UNCORRECTED``. A word that is overwritten before it is read counts nothing.
 
 Reset
 -----

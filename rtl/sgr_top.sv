@@ -132,7 +132,7 @@ module sgr_top
 
   // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
   /* verilator lint_off UNUSEDSIGNAL */
-  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;  // no unit reads it before the ECC ports land
+  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;  // plane injection unused until the Doppler ports land
   /* verilator lint_on UNUSEDSIGNAL */
   ecc_event_t  [NUM_ECC_MEMS-1:0] ecc_event;
 
@@ -140,8 +140,8 @@ module sgr_top
   logic          repair_count_valid;
   repair_count_t repair_count;
 
-  // Tied off until the units drive their ECC events
-  assign ecc_event = '0;
+  // Tied off until the Doppler engine drives its ECC events
+  assign ecc_event[ECC_PLANE] = '0;
 
   // LIST OVERFLOW
   logic list_overflow;
