@@ -10,7 +10,7 @@ SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
-.PHONY: all ci lint test elab formal mutants mutants-ci model synth floorplan pnr format clean
+.PHONY: all ci lint test elab formal mutants mutants-ci model release synth floorplan pnr format clean
 
 all: ci
 
@@ -38,6 +38,10 @@ mutants-ci:
 # OUTSIDE CI
 model:
 	bash dv/murphi/run.sh
+
+# Full-profile frames at full chirp timing, about an hour on two cores
+release:
+	BUILD_ROOT=build/release TEST_TIMEOUT=$${TEST_TIMEOUT:-14400} scripts/run_tests.sh dv/top/release/*.f
 
 synth:
 	mkdir -p $(SYN_WORK)

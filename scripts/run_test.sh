@@ -51,17 +51,35 @@ sources=$(flatten <"$build_list")
 # COMPILE
 # Tests with the same sources, build list and RTL tree share one model. The
 # lock keeps two of them from building it at the same time.
-key=$( (echo "$sources"; grep -v '^[[:space:]]*//' "$test_file") | sha1sum | cut -c1-12)
+# A model is built again only when a source file or the tool has changed.
+body=$(grep -v '^[[:space:]]*//' "$test_file")
+key=$( (echo "$sources"; echo "$body") | sha1sum | cut -c1-12)
 obj=$ROOT/${BUILD_ROOT:-build/test}/obj/$key
+stamp=$(
+  echo "$sources"
+  echo "$body"
+  # shellcheck disable=SC2086
+  for file in $sources $body "$rtl_root"/*.svh; do
+    [[ -f $file ]] && cat "$file"
+  done
+  verilator --version
+) || fail "cannot read the sources" 2
+stamp=$(sha1sum <<<"$stamp" | cut -c1-40)
 mkdir -p "$obj"
 (
   flock 9
+  if [[ -x $obj/sim && $(cat "$obj/stamp" 2>/dev/null) == "$stamp" ]]; then
+    echo "model $key is up to date"
+    exit 0
+  fi
+  rm -f "$obj/stamp"
   echo "$sources" >"$obj/rtl.f"
   verilator --binary --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique \
     -j "${BUILD_JOBS:-$(nproc)}" \
     -I"$rtl_root" -f "$obj/rtl.f" -f "$test_file" \
-    --Mdir "$obj" -o sim
+    --Mdir "$obj" -o sim &&
+    echo "$stamp" >"$obj/stamp"
 ) 9>"$obj.lock" >"$BUILD/build.log" 2>&1 || fail "build error, see $BUILD/build.log" 2
 
 # RUN

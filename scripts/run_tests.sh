@@ -11,7 +11,9 @@ mkdir -p "$results"
 if [[ $# -gt 0 ]]; then
   tests=("$@")
 else
-  mapfile -t tests < <(grep -rl --include='*.f' -E '^[[:space:]]*--top-module' dv | sort)
+  # Release runs (dv/top/release) take hours and run only from make release.
+  mapfile -t tests < <(grep -rl --include='*.f' -E '^[[:space:]]*--top-module' dv |
+    grep -v '^dv/top/release/' | sort)
 fi
 
 # Known failures: "path/to/test.f  reason" per line

@@ -132,6 +132,7 @@ module sgr_axi_mem_model
   int unsigned max_writes_outstanding;
 
   int unsigned extra_write_latency[NUM_IDS];  // added to the B delay of one ID
+  int unsigned extra_write_latency_at[addr_t];  // added to the B delay of the burst at one address
   int write_log_fd = 0;
   logic [NUM_IDS-1:0] write_log_ids;
 
@@ -483,6 +484,9 @@ module sgr_axi_mem_model
           automatic burst_t burst = aw_queue.pop_front();
           burst.due = cycle + longint'(WRITE_LATENCY) + longint'(extra_write_latency[burst.id]) +
                       longint'(REORDER ? random_below(LATENCY_JITTER + 1) : 0);
+          if (extra_write_latency_at.exists(burst.addr)) begin
+            burst.due += longint'(extra_write_latency_at[burst.addr]);
+          end
           b_queue.push_back(burst);
         end
       end

@@ -64,8 +64,18 @@ package sgr_tb_pkg;
     int  ports;      // bit mask
   } interferer_t;
 
+  // Same value in every port model, so a random phase can be shared by all channels
+  function automatic real hash_uniform(longint unsigned key);
+    longint unsigned z = key + 64'h9e37_79b9_7f4a_7c15;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    z = z ^ (z >> 31);
+    return (real'(z >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
   class sgr_scene;
     target_t     targets    [$];
+    target_t     spreads    [$];  // a new random phase every loop, so the power fills the row
     interferer_t interferers[$];
     real         noise           = 1.0;  // rms per component in LSB
     real         dc_i            = 0.0;
@@ -73,7 +83,8 @@ package sgr_tb_pkg;
     int unsigned seed            = 1;
 
     // One item a line: "target range doppler azimuth elevation amplitude [phase]",
-    // "interferer frame chirp start length amplitude ports", "noise rms", "dc i q", "seed n".
+    // "spread range amplitude", "interferer frame chirp start length amplitude ports",
+    // "noise rms", "dc i q", "seed n".
     function void load(string path);
       int fd = $fopen(path, "r");
       string line;
@@ -101,6 +112,12 @@ package sgr_tb_pkg;
           );
           if (count < 5) $fatal(1, "TEST FAILED bad scene line: %s", line);
           targets.push_back(target);
+        end else if (keyword == "spread") begin
+          target_t target = '{default: 0.0};
+          if ($sscanf(line, "spread %f %f", target.range_bin, target.amplitude) != 2) begin
+            $fatal(1, "TEST FAILED bad scene line: %s", line);
+          end
+          spreads.push_back(target);
         end else if (keyword == "interferer") begin
           interferer_t burst;
           if ($sscanf(
@@ -153,6 +170,14 @@ package sgr_tb_pkg;
         ) + row * $sin(
             el
         )) + targets[t].phase;
+        re += amplitude * $cos(phase);
+        im += amplitude * $sin(phase);
+      end
+      foreach (spreads[t]) begin
+        longint unsigned key = (longint'(seed) << 48) ^ (longint'(frame) << 32) ^
+                               (longint'(c / NUM_TX) << 8) ^ longint'(t);
+        real amplitude = 32768.0 * (10.0 ** (spreads[t].amplitude / 20.0));
+        real phase = 2.0 * PI * (spreads[t].range_bin * real'(k) / n + hash_uniform(key));
         re += amplitude * $cos(phase);
         im += amplitude * $sin(phase);
       end

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Compare a tb_top run with the reference model, stage by stage.
 
-Usage: check_e2e.py <build folder of the run>
+With --accuracy, the Doppler cube that the RTL wrote is also compared with the float64 chain on the
+same samples, and every --detect cell (range:Doppler) must have a record within one bin.
 """
 
+import argparse
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -20,6 +22,16 @@ from sgr_model.params import Build, Profile, Tables  # noqa: E402
 HEADER_BYTES = 32
 RECORD_BYTES = 16
 LIMIT = 8
+ACCURACY_LIMIT_DB = -70.0
+
+
+def read_dump(path):
+    """Memory dump as bytes, through the model's reader only when a line is not plain hex."""
+    try:
+        with open(path) as handle:
+            return b"".join(bytes.fromhex(line.strip()) for line in handle)
+    except ValueError:
+        return compare.read_dump(path)
 
 
 class Lines(list):
@@ -193,6 +205,42 @@ def ring_frames(run, segment):
     return frames
 
 
+class RtlCube:
+    """Doppler cube and power map as the RTL wrote them, in the model's array shapes."""
+
+    def __init__(self, observed, profile, build):
+        shape = (profile.n, profile.loops, build.num_vch)
+        self.doppler_cube = stages.unpack_samples(observed["doppler_cube_bytes"], shape)
+        self.power = np.frombuffer(observed["power_bytes"], dtype="<u4").reshape(profile.n, profile.loops)
+
+
+def check_accuracy(frame, tables, build, observed, out):
+    """RTL Doppler cube against the float64 chain, rms error below the strongest cell."""
+    from sgr_model.reference import accuracy, float_chain  # scipy takes seconds to import
+
+    reference = float_chain(frame.re, frame.im, frame.profile, tables, build)
+    figures = accuracy(RtlCube(observed, frame.profile, build), reference)
+    print(f"figure frame {frame.number} RTL {figures.report()}")
+    if figures.cube_error_db > ACCURACY_LIMIT_DB:
+        out(f"accuracy {figures.cube_error_db:.1f} dB, limit {ACCURACY_LIMIT_DB:.0f} dB")
+        return 1
+    return 0
+
+
+def check_detected(cells, seen, loops, out):
+    """Every expected cell has a record within one range bin and one Doppler bin, with wrap."""
+    missing = 0
+    for r, d in cells:
+        hit = any(abs(rr - r) <= 1 and min((dd - d) % loops, (d - dd) % loops) <= 1 for rr, dd, _ in seen)
+        if not hit:
+            out(f"target at range {r} Doppler {d} not detected")
+            missing += 1
+    if cells:
+        print(f"figure targets {' '.join(f'{r}:{d}' for r, d in cells)} "
+              f"{'all detected' if not missing else f'{missing} missed'}")
+    return missing
+
+
 def check_segment(run, segment, report):
     words = run.registers[segment]
     build = run.build
@@ -260,9 +308,11 @@ def check_segment(run, segment, report):
         if number in run.done[segment]:
             doppler = run.folder / f"doppler_{segment}_{number}.hex"
             power = run.folder / f"power_{segment}_{number}.hex"
-            observed = {"doppler_cube_bytes": bytes(compare.read_dump(doppler)),
-                        "power_bytes": bytes(compare.read_dump(power))}
+            observed = {"doppler_cube_bytes": bytes(read_dump(doppler)),
+                        "power_bytes": bytes(read_dump(power))}
             count += compare.compare_frame(result, observed, LIMIT, lines)
+            if run.accuracy:
+                count += check_accuracy(frame, tables, build, observed, out)
         else:
             out("frame never reported done")
             count += 1
@@ -274,6 +324,7 @@ def check_segment(run, segment, report):
                     if not (int(r[0]) >> 24) & 1]
             expected = [(d.range_bin, d.doppler_bin, d.power) for d in result.detections]
             count += compare.compare_words_generic("detection", expected, seen, LIMIT, lines)
+            count += check_detected(run.detect, seen, frame.profile.loops, out)
             count += compare.compare_frame(result, {"records": records, "header": header}, LIMIT, lines)
         else:
             out("no header in the ring")
@@ -312,10 +363,15 @@ def check_segment(run, segment, report):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print(__doc__)
-        return 2
-    run = Run(sys.argv[1])
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("folder", help="build folder of the run")
+    parser.add_argument("--accuracy", action="store_true", help="Doppler cube against the float64 chain")
+    parser.add_argument("--detect", action="append", default=[], metavar="R:D",
+                        help="range and Doppler bin that must be detected in every frame")
+    args = parser.parse_args()
+    run = Run(args.folder)
+    run.accuracy = args.accuracy
+    run.detect = [tuple(int(v) for v in cell.split(":")) for cell in args.detect]
     results = []
 
     def report(line):
@@ -328,7 +384,7 @@ def main():
     if sum(len(done) for done in run.done.values()) == 0:
         report("no frame finished")
         failures += 1
-    (Path(sys.argv[1]) / "check.txt").write_text("\n".join(results) + "\n")
+    (Path(args.folder) / "check.txt").write_text("\n".join(results) + "\n")
     if failures:
         print(f"TEST FAILED {failures} mismatches against the reference model")
         return 1

@@ -42,6 +42,14 @@ module tb_top;
   localparam int unsigned IRQ_FRAME_DONE = 0;
   localparam int unsigned IRQ_FRAME_DROPPED = 1;
   localparam int unsigned IRQ_ERROR = 2;
+  localparam logic [15:0] REG_MEM_COUNTERS = 16'h200;
+  localparam int unsigned CLIENT_CUBE = 0;
+  localparam int unsigned CLIENT_DOPPLER_READ = 3;
+  localparam int unsigned NUM_AXI_IDS = 1 << AXI_ID_W;
+  localparam real CLOCK_MHZ = 360.0;
+  localparam real LATENCY_LIMIT_MS = 15.0;
+  localparam real CUBE_WRITE_MIN_PERCENT = 70.0;
+  localparam real PLANE_READ_MIN_PERCENT = 80.0;
 
   // DRAM REGIONS
   localparam addr_t CUBE_BASE[2] = '{40'h01_0000_0000, 40'h01_0400_0000};
@@ -339,6 +347,10 @@ module tb_top;
   int unsigned granted = 0;  // frame numbers handed out since the last reset
   logic [31:0] frame_shape[int];  // committed profile word 0 of each frame number
   int aborted[int];  // frames the test expects the block to abort
+  bit streaming = 1'b0;  // a frame command is being sent
+  longint unsigned last_beat_cycle[int];  // last accepted beat of each frame sent
+  longint unsigned done_cycle[int];  // B response of the header of each finished frame
+  longint unsigned ring_b_cycle = 0;  // last B response on the point-cloud ID
 
   // PROFILE
   localparam int unsigned PROFILE_WORDS = 13;
@@ -363,6 +375,7 @@ module tb_top;
       if (tvalid[p] && tready[p] && beats_fd != 0) begin
         $fwrite(beats_fd, "%0d %0d %02h %0d %032h\n", cycle, p, tuser[p], tlast[p], tdata[p]);
         beats_recorded++;
+        if (streaming) last_beat_cycle[command_frame] = cycle;
       end
     end
   end
@@ -446,6 +459,7 @@ module tb_top;
         if (aw_order.size() > 0) void'(aw_order.pop_front());
       end
       if (bvalid && bready) b_received++;
+      if (bvalid && bready && bid == AXI_ID_W'(WR_PCLOUD)) ring_b_cycle = cycle;
       if (aw_accepted - b_received > MAX_WRITES) begin
         fail($sformatf("%0d write bursts outstanding", aw_accepted - b_received));
       end
@@ -729,6 +743,7 @@ module tb_top;
         u_mem.dump(POWER_BASE[slot], longint'(4) << (range_log2 + loops_log2), $sformatf(
                    "%s/power_%0d_%0d.hex", out_dir, segment, f));
         $fwrite(events_fd, "done %0d %0d %0d %0d\n", segment, f, slot, cycle);
+        done_cycle[f] = ring_b_cycle;
         frames_seen++;
         frames_total++;
       end
@@ -767,8 +782,10 @@ module tb_top;
     ports_done = 0;
     command_frame = frame;
     command_chirps = chirps;
+    streaming = 1'b1;
     frame_command++;
     wait (ports_done == NUM_PORTS);
+    streaming = 1'b0;
   endtask
 
   task automatic set_timing(int unsigned interval, int unsigned period);
@@ -835,6 +852,260 @@ module tb_top;
     end
   endtask
 
+
+  // PHASE MONITOR
+  // The cube-write and plane-read phases of each frame are found at the AXI port. Each phase edge
+  // queues a read of the client's memory port counters, which the counter process makes over APB a
+  // few cycles later.
+  typedef enum int unsigned {
+    PHASE_CUBE_WRITE,
+    PHASE_PLANE_READ
+  } phase_e;
+
+  typedef struct {
+    phase_e          phase;
+    int              frame;
+    bit              last;
+    longint unsigned cycle;
+  } phase_edge_t;
+
+  bit              phase_monitor = 1'b0;
+  phase_edge_t     phase_edges           [$];
+  int unsigned     edges_queued = 0;
+  int unsigned     edges_read = 0;
+  logic     [31:0] edge_beats            [int];  // keyed by phase_key()
+  logic     [31:0] edge_active           [int];
+  longint unsigned edge_cycle            [int];
+  longint unsigned edge_delay            [int];  // cycles from the edge to the counter read
+  int unsigned     cube_aw_total = 0;
+  int unsigned     cube_aw_next = 0;  // first burst of aw_frame
+  int              aw_frame = 0;
+  int unsigned     cube_b_total = 0;
+  int unsigned     cube_b_base = 0;  // B responses before b_frame
+  int              b_frame = 0;
+  int              read_frames           [$];  // frames whose cube writes are done, in order
+  bit              read_started = 1'b0;
+  addr_t           read_low;
+  addr_t           read_high;
+  addr_t           last_plane;
+  int unsigned     last_plane_beats = 0;
+  int unsigned     plane_beats = 0;
+  addr_t           tag_addr              [NUM_AXI_IDS];
+  bit              tag_busy              [NUM_AXI_IDS];
+  addr_t           doppler_writes        [$];  // write-back and power bursts awaiting B, in order
+  longint unsigned doppler_b_cycle       [2];  // last write-back B response into each slot
+  int              fence_frame = -1;  // frame whose slot must see no Doppler or angle traffic
+  int unsigned     fence_slot = 0;
+
+  function automatic int phase_key(phase_e phase, int frame, bit last);
+    return frame * 4 + int'(phase) * 2 + int'(last);
+  endfunction
+
+  function automatic void mark_phase(phase_e phase, int frame, bit last);
+    phase_edges.push_back('{phase: phase, frame: frame, last: last, cycle: cycle});
+    edge_cycle[phase_key(phase, frame, last)] = cycle;
+    edges_queued++;
+  endfunction
+
+  function automatic int unsigned plane_bytes(int frame);
+    logic [31:0] shape = frame_shape.exists(frame) ? frame_shape[frame] : 32'h57;
+    return (NUM_VCH * 4) << shape[7:4];
+  endfunction
+
+  function automatic int unsigned frame_planes(int frame);
+    logic [31:0] shape = frame_shape.exists(frame) ? frame_shape[frame] : 32'h57;
+    return 1 << shape[3:0];
+  endfunction
+
+  function automatic bit in_slot(int unsigned slot, addr_t addr);
+    return (addr >= CUBE_BASE[slot] && addr < CUBE_BASE[slot] + addr_t'(CUBE_SIZE)) ||
+        (addr >= POWER_BASE[slot] && addr < POWER_BASE[slot] + addr_t'(POWER_SIZE));
+  endfunction
+
+  function automatic void arm_plane_read();
+    int frame = read_frames[0];
+    int unsigned slot = frame_slot(frame);
+    read_started = 1'b0;
+    last_plane_beats = 0;
+    read_low = CUBE_BASE[slot];
+    read_high = CUBE_BASE[slot] + addr_t'(plane_bytes(frame)) * addr_t'(frame_planes(frame));
+    last_plane = read_high - addr_t'(plane_bytes(frame));
+    plane_beats = plane_bytes(frame) / 32;
+  endfunction
+
+  always @(posedge clk) begin
+    if (phase_monitor && rst_n) begin
+      // Cube-write phase, from the first AW of a frame to the B response of its last
+      if (awvalid && awready && awid == AXI_ID_W'(WR_CUBE)) begin
+        if (cube_aw_total == cube_aw_next) begin
+          mark_phase(PHASE_CUBE_WRITE, aw_frame, 1'b0);
+          cube_aw_next += cube_beats(aw_frame) / 8;
+          aw_frame++;
+        end
+        cube_aw_total++;
+      end
+      if (bvalid && bready && bid == AXI_ID_W'(WR_CUBE)) begin
+        cube_b_total++;
+        if (cube_b_total == cube_b_base + cube_beats(b_frame) / 8) begin
+          mark_phase(PHASE_CUBE_WRITE, b_frame, 1'b1);
+          if (fence_frame == b_frame) fence_frame = -1;
+          read_frames.push_back(b_frame);
+          if (read_frames.size() == 1) arm_plane_read();
+          cube_b_base = cube_b_total;
+          b_frame++;
+        end
+      end
+
+      // Plane-read phase, from the first read of the slot to the last R beat of its last plane
+      if (arvalid && arready) begin
+        tag_addr[arid] = araddr;
+        tag_busy[arid] = 1'b1;
+        if (read_frames.size() > 0 && !read_started && araddr >= read_low && araddr < read_high)
+        begin
+          mark_phase(PHASE_PLANE_READ, read_frames[0], 1'b0);
+          read_started = 1'b1;
+        end
+      end
+      if (rvalid && rready) begin
+        if (read_frames.size() > 0 && read_started && tag_addr[rid] >= last_plane &&
+            tag_addr[rid] < read_high) begin
+          last_plane_beats++;
+          if (last_plane_beats == plane_beats) begin
+            mark_phase(PHASE_PLANE_READ, read_frames[0], 1'b1);
+            void'(read_frames.pop_front());
+            if (read_frames.size() > 0) arm_plane_read();
+          end
+        end
+        if (rlast) tag_busy[rid] = 1'b0;
+      end
+
+      // Doppler write-back and power rows, B responses in order on their ID
+      if (awvalid && awready && awid == AXI_ID_W'(WR_DOPPLER)) doppler_writes.push_back(awaddr);
+      if (bvalid && bready && bid == AXI_ID_W'(WR_DOPPLER) && doppler_writes.size() > 0) begin
+        addr_t addr = doppler_writes.pop_front();
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          if (in_slot(slot, addr)) doppler_b_cycle[slot] = cycle;
+        end
+      end
+
+      // A freed slot sees no Doppler or angle traffic until its next frame has written its cube
+      if (fence_frame >= 0) begin
+        if (arvalid && arready && in_slot(fence_slot, araddr)) begin
+          fail($sformatf("read at %h in slot %0d after the slot was seen FREE", araddr, fence_slot));
+        end
+        if (awvalid && awready && awid == AXI_ID_W'(WR_DOPPLER) && in_slot(fence_slot, awaddr)) begin
+          fail($sformatf(
+               "Doppler write at %h in slot %0d after the slot was seen FREE", awaddr, fence_slot));
+        end
+      end
+    end
+  end
+
+  // Reads of the Doppler engine or the angle engine into a slot that have not returned
+  function automatic int unsigned reads_in_slot(int unsigned slot);
+    int unsigned count = 0;
+    for (int t = 0; t < NUM_AXI_IDS; t++) if (tag_busy[t] && in_slot(slot, tag_addr[t])) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned doppler_writes_in_slot(int unsigned slot);
+    int unsigned count = 0;
+    foreach (doppler_writes[k]) if (in_slot(slot, doppler_writes[k])) count++;
+    return count;
+  endfunction
+
+  // MEMORY PORT COUNTERS
+  // Beats and active cycles of one client, the pair that every ratio is built from
+  task automatic read_mem_counters(int unsigned client, output logic [31:0] beats,
+                                   output logic [31:0] active);
+    reg_read(REG_MEM_COUNTERS + 16'(16 * client), beats);
+    reg_read(REG_MEM_COUNTERS + 16'(16 * client + 8), active);
+  endtask
+
+  initial begin
+    forever begin
+      phase_edge_t phase_edge;
+      logic [31:0] beats;
+      logic [31:0] active;
+      int key;
+      wait (edges_queued > edges_read);
+      phase_edge = phase_edges.pop_front();
+      key = phase_key(phase_edge.phase, phase_edge.frame, phase_edge.last);
+      read_mem_counters((phase_edge.phase == PHASE_CUBE_WRITE) ? CLIENT_CUBE : CLIENT_DOPPLER_READ,
+                        beats, active);
+      edge_beats[key]  = beats;
+      edge_active[key] = active;
+      edge_delay[key]  = cycle - phase_edge.cycle;
+      edges_read++;
+    end
+  end
+
+  function automatic real cycles_to_ms(longint unsigned cycles);
+    return real'(cycles) / (CLOCK_MHZ * 1000.0);
+  endfunction
+
+  // Useful-beat ratio of one phase of one frame in percent, or -1 when an edge was not seen
+  function automatic real phase_ratio(phase_e phase, int frame, output logic [31:0] beats,
+                                      output logic [31:0] active);
+    int first = phase_key(phase, frame, 1'b0);
+    int last = phase_key(phase, frame, 1'b1);
+    if (!edge_beats.exists(first) || !edge_beats.exists(last)) return -1.0;
+    beats  = edge_beats[last] - edge_beats[first];
+    active = edge_active[last] - edge_active[first];
+    return (active == 0) ? -1.0 : 100.0 * real'(beats) / real'(active);
+  endfunction
+
+  // Latency and useful-beat figures of every frame against the requirements
+  task automatic performance_report(int frames, bit check_ratios);
+    real worst_latency = 0.0;
+    real worst_write = 100.0;
+    real worst_read = 100.0;
+    wait (edges_queued == edges_read);
+    for (int f = 0; f < frames; f++) begin
+      logic [31:0] beats;
+      logic [31:0] active;
+      real ratio;
+      if (!done_cycle.exists(f) || !last_beat_cycle.exists(f)) begin
+        fail($sformatf("frame %0d: no latency, its last chirp or its header was not seen", f));
+      end else begin
+        real latency = cycles_to_ms(done_cycle[f] - last_beat_cycle[f]);
+        $display("figure frame %0d latency %.3f ms (%0d cycles from the last chirp to the header B)",
+                 f, latency, done_cycle[f] - last_beat_cycle[f]);
+        if (latency > worst_latency) worst_latency = latency;
+        if (latency > LATENCY_LIMIT_MS) begin
+          fail($sformatf("frame %0d latency %.3f ms above %.1f ms", f, latency, LATENCY_LIMIT_MS));
+        end
+      end
+
+      ratio = phase_ratio(PHASE_CUBE_WRITE, f, beats, active);
+      $display("figure frame %0d cube-write useful beats %.1f%% (%0d beats, %0d active cycles, %0d cycles)",
+               f, ratio, beats, active, phase_length(PHASE_CUBE_WRITE, f));
+      if (ratio < worst_write) worst_write = ratio;
+      if (check_ratios && ratio < CUBE_WRITE_MIN_PERCENT) begin
+        fail($sformatf("frame %0d cube-write useful beats %.1f%% below %.0f%%", f, ratio,
+                       CUBE_WRITE_MIN_PERCENT));
+      end
+
+      ratio = phase_ratio(PHASE_PLANE_READ, f, beats, active);
+      $display("figure frame %0d plane-read useful beats %.1f%% (%0d beats, %0d active cycles, %0d cycles)",
+               f, ratio, beats, active, phase_length(PHASE_PLANE_READ, f));
+      if (ratio < worst_read) worst_read = ratio;
+      if (check_ratios && ratio < PLANE_READ_MIN_PERCENT) begin
+        fail($sformatf("frame %0d plane-read useful beats %.1f%% below %.0f%%", f, ratio,
+                       PLANE_READ_MIN_PERCENT));
+      end
+    end
+    $display("figure worst latency %.3f ms, lowest cube-write ratio %.1f%%, lowest plane-read ratio %.1f%%",
+             worst_latency, worst_write, worst_read);
+  endtask
+
+  function automatic longint phase_length(phase_e phase, int frame);
+    int first = phase_key(phase, frame, 1'b0);
+    int last = phase_key(phase, frame, 1'b1);
+    if (!edge_cycle.exists(first) || !edge_cycle.exists(last)) return -1;
+    return longint'(edge_cycle[last] - edge_cycle[first]);
+  endfunction
+
   // SCENARIOS
   task automatic run_e2e();
     send_good_frames(0, 3);
@@ -893,8 +1164,9 @@ module tb_top;
     end
   endtask
 
-  task automatic finish(int unsigned frames, int unsigned dropped, int unsigned aborted_frames = 0);
-    wait_frames(frames, 1_500_000);
+  task automatic finish(int unsigned frames, int unsigned dropped, int unsigned aborted_frames = 0,
+                        longint unsigned timeout = 1_500_000);
+    wait_frames(frames, timeout);
     disable_block();
     wait_idle(1_000_000);
     repeat (10) @(posedge clk);
@@ -996,6 +1268,80 @@ module tb_top;
     finish(2, 1);
   endtask
 
+  // Frames back to back at the timing of the plusargs, with the latency and useful-beat figures.
+  // The first frame start after the reset beat is the only refusal expected.
+  task automatic run_continuous();
+    int unsigned frames = 3;
+    logic [31:0] value;
+    void'($value$plusargs("frames=%d", frames));
+    phase_monitor = 1'b1;
+    for (int f = 0; f < int'(frames); f++) send_frame(f);
+    finish(frames, 1, 0, 8_000_000);
+    reg_read(REG_ERR_STATUS, value);
+    if (value[17] || value[19]) fail($sformatf("ERR_STATUS %h: frame refused for want of a slot or aborted", value));
+    reg_read(REG_DROPPED_BEATS, value);
+    if (value != 0) fail($sformatf("DROPPED_BEATS %0d", value));
+    performance_report(frames, 1'b1);
+  endtask
+
+  // Frame 0's last write-back burst is held in the memory, so its slot can be freed only long after
+  // CFAR and the angle engine are done with it. Frame 2 waits for that slot and starts in the
+  // first cycles after STATUS shows it FREE.
+  task automatic run_slot_wait();
+    logic [31:0] status;
+    int unsigned hold = 600_000;
+    longint unsigned free_cycle;
+    longint unsigned write_back_done;
+    int unsigned plane = (NUM_VCH * 4) << committed[0][7:4];
+    void'($value$plusargs("slot_hold=%d", hold));
+    u_mem.extra_write_latency_at[CUBE_BASE[0]+addr_t'(plane)*addr_t'((1<<committed[0][3:0])-1)] = hold;
+    phase_monitor = 1'b1;
+    send_frame(0);
+    send_frame(1);
+    reg_read(REG_STATUS, status);
+    if (status[2:1] == 2'd0) fail("slot 0 FREE before frame 2 was ready, so nothing waited for it");
+    while (status[2:1] != 2'd0) begin
+      repeat (4) @(posedge clk);
+      reg_read(REG_STATUS, status);
+      if (cycle > 5_000_000) begin
+        fail("slot 0 never became FREE");
+        break;
+      end
+    end
+    free_cycle = cycle;
+    write_back_done = doppler_b_cycle[0];
+    $fwrite(events_fd, "slot_free %0d 0 %0d\n", segment, free_cycle);
+    if (reads_in_slot(0) != 0) fail($sformatf("%0d reads of slot 0 outstanding when it was seen FREE", reads_in_slot(0)));
+    if (doppler_writes_in_slot(0) != 0) begin
+      fail($sformatf("%0d Doppler writes to slot 0 without B response when it was seen FREE",
+                     doppler_writes_in_slot(0)));
+    end
+    fence_slot  = 0;
+    fence_frame = 2;
+    send_frame(2);
+    finish(3, 1, 0, 3_000_000);
+    $display("tb_top: slot 0 last write-back B at %0d, frame 0 header B at %0d, slot seen FREE at %0d",
+             write_back_done, done_cycle.exists(0) ? done_cycle[0] : 0, free_cycle);
+    if (!done_cycle.exists(0) || done_cycle[0] < write_back_done || done_cycle[0] > free_cycle) begin
+      fail("frame 0 header B not between its last write-back B and the slot release");
+    end
+    if (write_back_done < longint'(hold)) fail("the held write-back burst was not the last one");
+    performance_report(3, 1'b0);
+  endtask
+
+  // Profile fields and stream timing from plusargs
+  task automatic apply_plusargs();
+    int unsigned value;
+    if ($value$plusargs("n_log2=%d", value)) staged[0][3:0] = 4'(value);
+    if ($value$plusargs("l_log2=%d", value)) staged[0][7:4] = 4'(value);
+    if ($value$plusargs("range_scale=%h", value)) staged[1] = value;
+    if ($value$plusargs("doppler_scale=%h", value)) staged[2] = value;
+    if ($value$plusargs("power_shift=%d", value)) staged[4] = value;
+    if ($value$plusargs("alpha_d=%d", value)) staged[7][15:0] = 16'(value);
+    if ($value$plusargs("beat_interval=%d", value)) beat_interval = value;
+    if ($value$plusargs("chirp_period=%d", value)) chirp_period = value;
+  endtask
+
   initial begin
     void'($value$plusargs("out=%s", out_dir));
     void'($value$plusargs("scenario=%s", scenario));
@@ -1010,7 +1356,7 @@ module tb_top;
     if (beats_fd == 0 || regs_fd == 0 || events_fd == 0) begin
       $fatal(1, "TEST FAILED cannot write to %s", out_dir);
     end
-    u_mem.start_write_log('1, {out_dir, "/axi_writes.txt"});
+    u_mem.start_write_log(NUM_AXI_IDS'(1) << WR_CUBE, {out_dir, "/axi_writes.txt"});
     default_profile();
     committed = staged;
 
@@ -1030,8 +1376,9 @@ module tb_top;
                32'(NUM_TX) << 24, "BUILD");
     // Chirps leave the range FFT 176 cycles of slack per chirp in every build
     set_timing((NUM_RX == 4) ? 2 : 4, 128 * NUM_RX / 2 + 176);
+    apply_plusargs();
     program_regions();
-    program_tables(0, 7, 5);
+    program_tables(0, staged[0][3:0], staged[0][7:4]);
     program_profile();
     enable();
 
@@ -1048,6 +1395,8 @@ module tb_top;
       "slow_doppler_b": run_slow_doppler_b();
       "ring_overflow": run_ring_overflow();
       "profile_change": run_profile_change();
+      "continuous": run_continuous();
+      "slot_wait": run_slot_wait();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 
