@@ -132,7 +132,7 @@ module sgr_axi_mem_model
   int unsigned max_writes_outstanding;
 
   int unsigned extra_write_latency[NUM_IDS];  // added to the B delay of one ID
-  int unsigned extra_write_latency_at[addr_t];  // added to the B delay of the burst at one address
+  int unsigned extra_write_latency_at[logic [AXI_ID_W+AXI_ADDR_W-1:0]];  // by AWID and address
   int write_log_fd = 0;
   logic [NUM_IDS-1:0] write_log_ids;
 
@@ -221,6 +221,11 @@ module sgr_axi_mem_model
     fault.on_read = on_read;
     fault.on_write = on_write;
     faults.push_back(fault);
+  endfunction
+
+  // Added to the B delay of every write burst with this AWID and address
+  function automatic void hold_write(logic [AXI_ID_W-1:0] id, addr_t addr, int unsigned cycles);
+    extra_write_latency_at[{id, addr}] = cycles;
   endfunction
 
   function automatic void clear_errors();
@@ -484,8 +489,8 @@ module sgr_axi_mem_model
           automatic burst_t burst = aw_queue.pop_front();
           burst.due = cycle + longint'(WRITE_LATENCY) + longint'(extra_write_latency[burst.id]) +
                       longint'(REORDER ? random_below(LATENCY_JITTER + 1) : 0);
-          if (extra_write_latency_at.exists(burst.addr)) begin
-            burst.due += longint'(extra_write_latency_at[burst.addr]);
+          if (extra_write_latency_at.exists({burst.id, burst.addr})) begin
+            burst.due += longint'(extra_write_latency_at[{burst.id, burst.addr}]);
           end
           b_queue.push_back(burst);
         end

@@ -1,4 +1,4 @@
-// plusargs: +out=$BUILD +scenario=slot_wait +slot_hold=600000 +scene=$ROOT/dv/tests/cases/near_targets.scene
+// plusargs: +out=$BUILD +scenario=slot_wait +slot_hold=400000 +scene=$ROOT/dv/tests/cases/near_targets.scene
 // post: python3 $ROOT/dv/top/check_e2e.py $BUILD
 --top-module tb_top
 dv/common/sgr_tb_pkg.sv

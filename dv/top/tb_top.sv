@@ -717,9 +717,10 @@ module tb_top;
               aborted_count);
       if (refused > refusals || aborted_count > aborted.num()) begin
         $fflush();
-        $fatal(1, {"TEST FAILED frame dropped: FRAMES_DROPPED %0d (expected %0d), ",
-                   "FRAMES_ABORTED %0d (expected %0d), ERR_STATUS %h"}, refused, refusals,
-               aborted_count, aborted.num(), value);
+        $fatal(1, "TEST FAILED frame dropped: %s, %s",
+               $sformatf("FRAMES_DROPPED %0d (expected %0d)", refused, refusals),
+               $sformatf("FRAMES_ABORTED %0d (expected %0d), ERR_STATUS %h", aborted_count,
+                         aborted.num(), value));
       end
     end
     if (status[IRQ_ERROR]) begin
@@ -744,6 +745,11 @@ module tb_top;
                    "%s/power_%0d_%0d.hex", out_dir, segment, f));
         $fwrite(events_fd, "done %0d %0d %0d %0d\n", segment, f, slot, cycle);
         done_cycle[f] = ring_b_cycle;
+        if (last_beat_cycle.exists(f) && phase_monitor) begin
+          $display("tb_top: frame %0d done at cycle %0d, %.3f ms after its last chirp", f,
+                   ring_b_cycle, cycles_to_ms(ring_b_cycle - last_beat_cycle[f]));
+          $fflush();
+        end
         frames_seen++;
         frames_total++;
       end
@@ -982,7 +988,7 @@ module tb_top;
       // Doppler write-back and power rows, B responses in order on their ID
       if (awvalid && awready && awid == AXI_ID_W'(WR_DOPPLER)) doppler_writes.push_back(awaddr);
       if (bvalid && bready && bid == AXI_ID_W'(WR_DOPPLER) && doppler_writes.size() > 0) begin
-        addr_t addr = doppler_writes.pop_front();
+        automatic addr_t addr = doppler_writes.pop_front();
         for (int unsigned slot = 0; slot < 2; slot++) begin
           if (in_slot(slot, addr)) doppler_b_cycle[slot] = cycle;
         end
@@ -1029,6 +1035,8 @@ module tb_top;
       logic [31:0] active;
       int key;
       wait (edges_queued > edges_read);
+      // The counters lag their events by two cycles
+      repeat (2) @(posedge clk);
       phase_edge = phase_edges.pop_front();
       key = phase_key(phase_edge.phase, phase_edge.frame, phase_edge.last);
       read_mem_counters((phase_edge.phase == PHASE_CUBE_WRITE) ? CLIENT_CUBE : CLIENT_DOPPLER_READ,
@@ -1037,6 +1045,16 @@ module tb_top;
       edge_active[key] = active;
       edge_delay[key]  = cycle - phase_edge.cycle;
       edges_read++;
+      if (phase_edge.last) begin
+        logic [31:0] phase_beats;
+        logic [31:0] phase_active;
+        real ratio;
+        ratio = phase_ratio(phase_edge.phase, phase_edge.frame, phase_beats, phase_active);
+        $display("tb_top: frame %0d %s phase ended at cycle %0d, useful beats %.1f%%",
+                 phase_edge.frame, (phase_edge.phase == PHASE_CUBE_WRITE) ? "cube-write" :
+                 "plane-read", phase_edge.cycle, ratio);
+        $fflush();
+      end
     end
   end
 
@@ -1284,17 +1302,20 @@ module tb_top;
     performance_report(frames, 1'b1);
   endtask
 
-  // Frame 0's last write-back burst is held in the memory, so its slot can be freed only long after
-  // CFAR and the angle engine are done with it. Frame 2 waits for that slot and starts in the
-  // first cycles after STATUS shows it FREE.
+  // The B response of frame 0's last write-back burst is held until frame 1 has been sent, so slot 0
+  // can be freed only long after CFAR and the angle engine are done with frame 0. Frame 2 waits for
+  // that slot and starts in the first cycles after STATUS shows it FREE. Only the last burst is
+  // held, because later write-back bursts would queue behind it on their ID and take every write
+  // slot from the cube writer.
   task automatic run_slot_wait();
     logic [31:0] status;
-    int unsigned hold = 600_000;
+    int unsigned hold = 400_000;
     longint unsigned free_cycle;
     longint unsigned write_back_done;
     int unsigned plane = (NUM_VCH * 4) << committed[0][7:4];
     void'($value$plusargs("slot_hold=%d", hold));
-    u_mem.extra_write_latency_at[CUBE_BASE[0]+addr_t'(plane)*addr_t'((1<<committed[0][3:0])-1)] = hold;
+    u_mem.hold_write(AXI_ID_W'(WR_DOPPLER),
+                     CUBE_BASE[0] + addr_t'(plane) * addr_t'(1 << committed[0][3:0]) - 512, hold);
     phase_monitor = 1'b1;
     send_frame(0);
     send_frame(1);
