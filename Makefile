@@ -39,7 +39,7 @@ mutants-ci:
 model:
 	bash dv/murphi/run.sh
 
-# Full-profile frames at full chirp timing, about an hour on two cores
+# Full-profile frames at full chirp timing, about 50 million simulated cycles
 release:
 	BUILD_ROOT=build/release TEST_TIMEOUT=$${TEST_TIMEOUT:-14400} scripts/run_tests.sh dv/top/release/*.f
 
