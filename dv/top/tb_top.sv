@@ -997,9 +997,11 @@ module tb_top;
       // A freed slot sees no Doppler or angle traffic until its next frame has written its cube
       if (fence_frame >= 0) begin
         if (arvalid && arready && in_slot(fence_slot, araddr)) begin
-          fail($sformatf("read at %h in slot %0d after the slot was seen FREE", araddr, fence_slot));
+          fail($sformatf("read at %h in slot %0d after the slot was seen FREE", araddr,
+                         fence_slot));
         end
-        if (awvalid && awready && awid == AXI_ID_W'(WR_DOPPLER) && in_slot(fence_slot, awaddr)) begin
+        if (awvalid && awready && awid == AXI_ID_W'(WR_DOPPLER) &&
+            in_slot(fence_slot, awaddr)) begin
           fail($sformatf(
                "Doppler write at %h in slot %0d after the slot was seen FREE", awaddr, fence_slot));
         end
@@ -1087,8 +1089,8 @@ module tb_top;
         fail($sformatf("frame %0d: no latency, its last chirp or its header was not seen", f));
       end else begin
         real latency = cycles_to_ms(done_cycle[f] - last_beat_cycle[f]);
-        $display("figure frame %0d latency %.3f ms (%0d cycles from the last chirp to the header B)",
-                 f, latency, done_cycle[f] - last_beat_cycle[f]);
+        $display("figure frame %0d latency %.3f ms (%0d cycles %s)", f, latency,
+                 done_cycle[f] - last_beat_cycle[f], "from the last chirp to the header B");
         if (latency > worst_latency) worst_latency = latency;
         if (latency > LATENCY_LIMIT_MS) begin
           fail($sformatf("frame %0d latency %.3f ms above %.1f ms", f, latency, LATENCY_LIMIT_MS));
@@ -1096,8 +1098,8 @@ module tb_top;
       end
 
       ratio = phase_ratio(PHASE_CUBE_WRITE, f, beats, active);
-      $display("figure frame %0d cube-write useful beats %.1f%% (%0d beats, %0d active cycles, %0d cycles)",
-               f, ratio, beats, active, phase_length(PHASE_CUBE_WRITE, f));
+      $display("figure frame %0d cube-write useful beats %.1f%% (%0d beats, %0d active, %0d cycles)", f,
+               ratio, beats, active, phase_length(PHASE_CUBE_WRITE, f));
       if (ratio < worst_write) worst_write = ratio;
       if (check_ratios && ratio < CUBE_WRITE_MIN_PERCENT) begin
         fail($sformatf("frame %0d cube-write useful beats %.1f%% below %.0f%%", f, ratio,
@@ -1105,15 +1107,15 @@ module tb_top;
       end
 
       ratio = phase_ratio(PHASE_PLANE_READ, f, beats, active);
-      $display("figure frame %0d plane-read useful beats %.1f%% (%0d beats, %0d active cycles, %0d cycles)",
-               f, ratio, beats, active, phase_length(PHASE_PLANE_READ, f));
+      $display("figure frame %0d plane-read useful beats %.1f%% (%0d beats, %0d active, %0d cycles)", f,
+               ratio, beats, active, phase_length(PHASE_PLANE_READ, f));
       if (ratio < worst_read) worst_read = ratio;
       if (check_ratios && ratio < PLANE_READ_MIN_PERCENT) begin
         fail($sformatf("frame %0d plane-read useful beats %.1f%% below %.0f%%", f, ratio,
                        PLANE_READ_MIN_PERCENT));
       end
     end
-    $display("figure worst latency %.3f ms, lowest cube-write ratio %.1f%%, lowest plane-read ratio %.1f%%",
+    $display("figure worst latency %.3f ms, lowest useful beats %.1f%% cube-write, %.1f%% plane-read",
              worst_latency, worst_write, worst_read);
   endtask
 
@@ -1296,7 +1298,9 @@ module tb_top;
     for (int f = 0; f < int'(frames); f++) send_frame(f);
     finish(frames, 1, 0, 8_000_000);
     reg_read(REG_ERR_STATUS, value);
-    if (value[17] || value[19]) fail($sformatf("ERR_STATUS %h: frame refused for want of a slot or aborted", value));
+    if (value[17] || value[19]) begin
+      fail($sformatf("ERR_STATUS %h, a frame was refused for want of a slot or aborted", value));
+    end
     reg_read(REG_DROPPED_BEATS, value);
     if (value != 0) fail($sformatf("DROPPED_BEATS %0d", value));
     performance_report(frames, 1'b1);
@@ -1332,7 +1336,9 @@ module tb_top;
     free_cycle = cycle;
     write_back_done = doppler_b_cycle[0];
     $fwrite(events_fd, "slot_free %0d 0 %0d\n", segment, free_cycle);
-    if (reads_in_slot(0) != 0) fail($sformatf("%0d reads of slot 0 outstanding when it was seen FREE", reads_in_slot(0)));
+    if (reads_in_slot(0) != 0) begin
+      fail($sformatf("%0d reads of slot 0 outstanding when it was seen FREE", reads_in_slot(0)));
+    end
     if (doppler_writes_in_slot(0) != 0) begin
       fail($sformatf("%0d Doppler writes to slot 0 without B response when it was seen FREE",
                      doppler_writes_in_slot(0)));
@@ -1341,7 +1347,7 @@ module tb_top;
     fence_frame = 2;
     send_frame(2);
     finish(3, 1, 0, 3_000_000);
-    $display("tb_top: slot 0 last write-back B at %0d, frame 0 header B at %0d, slot seen FREE at %0d",
+    $display("tb_top: slot 0 last write-back B at %0d, frame 0 header B at %0d, FREE seen at %0d",
              write_back_done, done_cycle.exists(0) ? done_cycle[0] : 0, free_cycle);
     if (!done_cycle.exists(0) || done_cycle[0] < write_back_done || done_cycle[0] > free_cycle) begin
       fail("frame 0 header B not between its last write-back B and the slot release");
