@@ -58,8 +58,9 @@ obj=$ROOT/${BUILD_ROOT:-build/test}/obj/$key
 stamp=$(
   echo "$sources"
   echo "$body"
+  # Testbench include files are not named in the list, so every one of them counts.
   # shellcheck disable=SC2086
-  for file in $sources $body "$rtl_root"/*.svh; do
+  for file in $sources $body "$rtl_root"/*.svh dv/top/*.svh; do
     [[ -f $file ]] && cat "$file"
   done
   verilator --version

@@ -18,11 +18,16 @@ from sgr_model import compare, stages  # noqa: E402
 from sgr_model.chain import run_frame  # noqa: E402
 from sgr_model.ingress import Beat, frame_ingress  # noqa: E402
 from sgr_model.params import Build, Profile, Tables  # noqa: E402
+from sgr_model.repair import RepairState  # noqa: E402
 
 HEADER_BYTES = 32
 RECORD_BYTES = 16
 LIMIT = 8
 ACCURACY_LIMIT_DB = -70.0
+U32_MAX = 0xFFFFFFFF
+# The angle interpolation floors to 1/256 bin and the TDM twiddle index to 1/1024 turn, so a few
+# steps of azimuth error against float64 are expected (the reference model's own bound).
+TDM_AZIMUTH_ERROR = 8
 
 
 def read_dump(path):
@@ -58,6 +63,8 @@ class Run:
         self.aborted = defaultdict(set)
         self.adc_sat = defaultdict(dict)  # segment: {channel: ADC_SAT}
         self.counters = {}  # segment: (DROPPED_BEATS, EXCESS_CHIRPS)
+        self.repair_counts = defaultdict(dict)  # segment: {frame: (REPAIR_BURSTS, REPAIR_ZEROED)}
+        self.ecc_double = defaultdict(set)  # segment: frames given a double-bit error
         self.scenario = None
         self.segments = 1
         for line in (self.folder / "events.txt").read_text().splitlines():
@@ -89,6 +96,10 @@ class Run:
                 self.aborted[int(values[0])].add(int(values[1]))
             elif kind == "dropped":
                 self.dropped_events[int(values[0])].append(int(values[2], 16))
+            elif kind == "repair":
+                self.repair_counts[int(values[0])][int(values[1])] = (int(values[2]), int(values[3]))
+            elif kind == "ecc_double":
+                self.ecc_double[int(values[0])].add(int(values[1]))
         self.beats = self._split_beats()
         self.registers = self._split_registers()
         self.cube_writes = self._split_writes()
@@ -241,6 +252,152 @@ def check_detected(cells, seen, loops, out):
     return missing
 
 
+def check_ecc_double_header(entry, result, out):
+    """Header of a frame whose data took a double-bit error: number, shape, slot, magic, ecc_double."""
+    if entry is None:
+        out("no header in the ring")
+        return 1
+    header = [int(w) for w in entry[0]]
+    expected = result.header
+    count = 0
+    for index, name, mask in ((0, "frame", 0xFFFFFFFF), (5, "profile and slot", 0x1FF), (7, "magic", 0xFFFFFFFF)):
+        if header[index] & mask != expected[index] & mask:
+            out(f"header {name} expected 0x{expected[index] & mask:08x} observed 0x{header[index] & mask:08x}")
+            count += 1
+    if not header[4] & stages.error_mask("ecc_double"):
+        out(f"header errors 0x{header[4]:08x} without ecc_double")
+        count += 1
+    return count
+
+
+def record_at(records, cell, loops):
+    """First-peak record within one bin of (range, Doppler), the closest one, or None."""
+    r, d = cell
+    best = None
+    for words in records:
+        w0 = int(words[0])
+        if (w0 >> 24) & 1:
+            continue
+        rr, dd = w0 & 0x3FF, (w0 >> 16) & 0xFF
+        distance = abs(rr - r) + min((dd - d) % loops, (d - dd) % loops)
+        if abs(rr - r) <= 1 and min((dd - d) % loops, (d - dd) % loops) <= 1:
+            if best is None or distance < best[0]:
+                best = (distance, words)
+    return None if best is None else best[1]
+
+
+def report_snr(number, cells, records, loops):
+    """SNR of the record of each expected cell, in dB (the record holds log2 in 1/16 steps)."""
+    for cell in cells:
+        words = record_at(records, cell, loops)
+        if words is None:
+            print(f"figure frame {number} target {cell[0]}:{cell[1]} no record")
+            continue
+        snr = int(words[2]) & 0xFFFF
+        print(f"figure frame {number} target {cell[0]}:{cell[1]} record at {int(words[0]) & 0x3FF}:"
+              f"{(int(words[0]) >> 16) & 0xFF} SNR {snr} ({snr / 16 * 10 * np.log10(2):.1f} dB)")
+
+
+def check_edges(result, out):
+    """The model finds detections in the first and last Gr + Tr rows, so the range edges are reached."""
+    profile = result.profile
+    edge = profile.cfar_gr + profile.cfar_tr
+    rows = [det.range_bin for det in result.detections]
+    first = sum(1 for r in rows if r < edge)
+    last = sum(1 for r in rows if r >= profile.n - edge)
+    print(f"figure frame {result.frame_number} Gr {profile.cfar_gr} Tr {profile.cfar_tr} mode {profile.cfar_mode}: "
+          f"{first} detections in rows 0 to {edge - 1}, {last} in rows {profile.n - edge} to {profile.n - 1}, "
+          f"{len(rows)} in all")
+    if first == 0 or last == 0:
+        out(f"no detection in the first or the last {edge} rows, the scene misses a range edge")
+        return 1
+    return 0
+
+
+def scene_interferers(path):
+    """Interferer lines of a scene: (frame, chirp, start, length, amplitude dBFS, port mask)."""
+    items = []
+    for line in Path(path).read_text().splitlines():
+        parts = line.split()
+        if parts and parts[0] == "interferer":
+            items.append((int(parts[1]), int(parts[2]), int(parts[3]), int(parts[4]), float(parts[5]),
+                          int(parts[6], 16)))
+    return items
+
+
+def interference(items, number, shape):
+    """The interfering chirps of one frame as the transceiver models add them, before rounding."""
+    chirps, num_rx, n = shape
+    out = np.zeros(shape, dtype=np.complex128)
+    for frame, chirp, start, length, amplitude, ports in items:
+        if (frame >= 0 and frame != number) or chirp >= chirps:
+            continue
+        k = np.arange(start, min(start + length, n))
+        t = (k - start).astype(np.float64)
+        for rx in range(num_rx):
+            if (ports >> (rx // 4)) & 1:
+                phase = np.pi * t * t / length + 0.3 * rx
+                out[chirp, rx, k] += 32768.0 * 10 ** (amplitude / 20) * np.exp(1j * phase)
+    return out
+
+
+def check_repair_figure(frame, tables, build, observed, scene, result, out):
+    """RTL Doppler cube (repair on) and the model with repair off, both against the clean float64 chain.
+
+    The clean samples are the recorded ones less the interfering chirps of the scene, so only
+    rounding remains of them.
+    """
+    from sgr_model.reference import accuracy, float_chain
+
+    recorded = frame.re + 1j * frame.im
+    clean = recorded - interference(scene_interferers(scene), frame.number, recorded.shape)
+    reference = float_chain(clean.real, clean.imag, frame.profile, tables, build)
+    repaired = accuracy(RtlCube(observed, frame.profile, build), reference)
+    plain = run_frame(frame.re, frame.im, frame.profile.copy(repair_en=0), tables, build, frame.number)
+    unrepaired = accuracy(plain, reference)
+    model = accuracy(result, reference)
+    print(f"figure frame {frame.number} Doppler cube rms error against the clean float64 chain: "
+          f"{repaired.cube_error_db:.1f} dB with repair on (RTL), {model.cube_error_db:.1f} dB (model), "
+          f"{unrepaired.cube_error_db:.1f} dB with repair off (model); magnitude map {repaired.map_error_db:.1f} dB "
+          f"with repair on (RTL), {unrepaired.map_error_db:.1f} dB off; {result.repair.runs} runs, "
+          f"{result.repair.zeroed_count} samples zeroed")
+    if not repaired.cube_error_db < unrepaired.cube_error_db:
+        out("repair does not bring the Doppler cube closer to the clean float64 chain")
+        return 1
+    return 0
+
+
+def check_tdm_angle(frame, tables, build, result, records, cell, out):
+    """Azimuth of the record at cell against the float64 chain with exact TDM-MIMO correction."""
+    from sgr_model.reference import float_azimuth, float_chain
+
+    profile = frame.profile
+    reference = float_chain(frame.re, frame.im, profile.copy(tdm_en=1), tables, build)
+    want = float_azimuth(reference.doppler_cube, cell[0], cell[1], tables.chan_map[profile.map_bank])
+    words = record_at(records, cell, profile.loops)
+    model = [a.peaks[0].azimuth for det, a in zip(result.detections, result.angles)
+             if (det.range_bin, det.doppler_bin) == tuple(cell)]
+    if words is None:
+        out(f"no record at {cell[0]}:{cell[1]} for the azimuth")
+        return 1
+    azimuth = ((int(words[1]) & 0xFFFF) ^ 0x8000) - 0x8000
+    print(f"figure frame {frame.number} tdm_en {profile.tdm_en} tdm_step {profile.tdm_step}: azimuth {azimuth}/256 bin, "
+          f"model {model[0] if model else 'none'}, float64 with exact correction {want:.1f} "
+          f"(error {azimuth - want:+.1f})")
+    count = 0
+    if model and azimuth != model[0]:
+        out(f"azimuth {azimuth}, model {model[0]}")
+        count += 1
+    if profile.tdm_en and abs(azimuth - want) > TDM_AZIMUTH_ERROR:
+        out(f"azimuth with TDM-MIMO correction {abs(azimuth - want):.1f}/256 bin from float64, "
+            f"bound {TDM_AZIMUTH_ERROR}")
+        count += 1
+    if not profile.tdm_en and abs(azimuth - want) <= TDM_AZIMUTH_ERROR:
+        out("azimuth without TDM-MIMO correction is as close to float64 as a corrected one")
+        count += 1
+    return count
+
+
 def check_segment(run, segment, report):
     words = run.registers[segment]
     build = run.build
@@ -272,8 +429,20 @@ def check_segment(run, segment, report):
         run_of[frame.number] = position if position < len(runs) else None
         position += 1
 
+    # The repair state of every channel carries from one frame to the next, so every complete frame
+    # runs through the model in order, including those that are not compared. Chirps of aborted
+    # frames also pass the repair unit in the block; the model leaves them out.
+    state = RepairState(build.num_rx)
     for frame in complete:
         number = frame.number
+        slot = runs[run_of[number]][0] if run_of.get(number) is not None else run.done[segment].get(number, 0)
+        extra = stages.error_mask("ecc_double") if number in run.ecc_double[segment] else 0
+        result = run_frame(frame.re, frame.im, frame.profile, tables, build, number, frame.errors, extra,
+                           frame.adc_sat, slot=slot, repair_state=state)
+        if number in run.done[segment] and run.done[segment][number] != slot:
+            report(f"segment {segment} frame {number}: cube written to slot {slot}, testbench saw slot "
+                   f"{run.done[segment][number]}")
+            failures += 1
         if number in run.aborted[segment]:
             report(f"segment {segment} frame {number}: aborted by the test, "
                    f"{'reported done' if number in run.done[segment] else 'not reported done'}")
@@ -283,10 +452,29 @@ def check_segment(run, segment, report):
             report(f"segment {segment} frame {number}: cut short by the reset that ends the segment")
             continue
         cube_bytes = frame.profile.n * frame.profile.loops * build.num_vch * 4
-        result = run_frame(frame.re, frame.im, frame.profile, tables, build, number, frame.errors, 0, frame.adc_sat)
         lines = Lines()
         out = lines.append
         count = 0
+
+        # A double-bit error corrupts the data as read, so only the header is checked
+        if number in run.ecc_double[segment]:
+            count += check_ecc_double_header(ring.get(number), result, out)
+            report(f"segment {segment} frame {number}: double-bit ECC error, header "
+                   f"{'matches' if count == 0 else 'differs'}")
+            for line in lines:
+                report(f"  {line}")
+            failures += count
+            continue
+
+        # repair counts read after the frame's last chirp
+        if number in run.repair_counts[segment]:
+            expected = (min(result.repair.runs, U32_MAX), min(result.repair.zeroed_count, U32_MAX))
+            observed = run.repair_counts[segment][number]
+            print(f"figure frame {number} REPAIR_BURSTS {observed[0]} REPAIR_ZEROED {observed[1]}, "
+                  f"model {expected[0]} {expected[1]}")
+            if observed != expected:
+                out(f"REPAIR_BURSTS, REPAIR_ZEROED {observed}, expected {expected}")
+                count += 1
 
         # range cube as written
         index = run_of[number]
@@ -313,6 +501,8 @@ def check_segment(run, segment, report):
             count += compare.compare_frame(result, observed, LIMIT, lines)
             if run.accuracy:
                 count += check_accuracy(frame, tables, build, observed, out)
+            if run.repair_scene:
+                count += check_repair_figure(frame, tables, build, observed, run.repair_scene, result, out)
         else:
             out("frame never reported done")
             count += 1
@@ -326,9 +516,16 @@ def check_segment(run, segment, report):
             count += compare.compare_words_generic("detection", expected, seen, LIMIT, lines)
             count += check_detected(run.detect, seen, frame.profile.loops, out)
             count += compare.compare_frame(result, {"records": records, "header": header}, LIMIT, lines)
+            if run.snr:
+                report_snr(number, run.detect, records, frame.profile.loops)
+            if run.tdm_cell:
+                count += check_tdm_angle(frame, tables, build, result, records, run.tdm_cell, out)
         else:
             out("no header in the ring")
             count += 1
+
+        if run.edges:
+            count += check_edges(result, out)
 
         status = "matches" if count == 0 else f"{count} mismatches"
         report(f"segment {segment} frame {number}: {len(result.detections)} detections, "
@@ -368,10 +565,20 @@ def main():
     parser.add_argument("--accuracy", action="store_true", help="Doppler cube against the float64 chain")
     parser.add_argument("--detect", action="append", default=[], metavar="R:D",
                         help="range and Doppler bin that must be detected in every frame")
+    parser.add_argument("--snr", action="store_true", help="print the SNR of every --detect cell")
+    parser.add_argument("--edges", action="store_true",
+                        help="the model must detect in the first and the last Gr + Tr rows of every frame")
+    parser.add_argument("--repair-figure", metavar="SCENE",
+                        help="Doppler cube against the clean float64 chain with repair on and off")
+    parser.add_argument("--tdm-angle", metavar="R:D", help="azimuth of this cell against float64")
     args = parser.parse_args()
     run = Run(args.folder)
     run.accuracy = args.accuracy
     run.detect = [tuple(int(v) for v in cell.split(":")) for cell in args.detect]
+    run.snr = args.snr
+    run.edges = args.edges
+    run.repair_scene = args.repair_figure
+    run.tdm_cell = tuple(int(v) for v in args.tdm_angle.split(":")) if args.tdm_angle else None
     results = []
 
     def report(line):

@@ -1342,6 +1342,9 @@ module tb_top;
     if ($value$plusargs("chirp_period=%d", value)) chirp_period = value;
   endtask
 
+  // FEATURE TESTS
+`include "dv/top/tb_top_features.svh"
+
   initial begin
     void'($value$plusargs("out=%s", out_dir));
     void'($value$plusargs("scenario=%s", scenario));
@@ -1397,7 +1400,7 @@ module tb_top;
       "profile_change": run_profile_change();
       "continuous": run_continuous();
       "slot_wait": run_slot_wait();
-      default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
+      default: run_feature_scenario(scenario);
     endcase
 
     $fwrite(events_fd, "end %0d\n", cycle);
