@@ -1,5 +1,5 @@
 // plusargs: +out=$BUILD +scenario=tdm +scene=$ROOT/dv/tests/cases/tdm_moving_target.scene
-// post: python3 $ROOT/dv/top/check_e2e.py $BUILD --tdm-angle 40:9
+// post: python3 $ROOT/dv/top/check_e2e.py $BUILD --tdm-angle 40:13
 --top-module tb_top
 dv/common/sgr_tb_pkg.sv
 dv/common/sgr_axi_mem_model.sv
