@@ -124,7 +124,7 @@
     do begin
       repeat (20) @(posedge clk);
       reg_read(REG_ECC_INJECT, value);
-      if (cycle > limit) begin
+      if (value[ECC_ARM_BIT] && cycle > limit) begin
         fail($sformatf("ECC_INJECT %h still armed for memory %0d after %0d cycles", value, memory,
                        timeout));
         return;
