@@ -310,10 +310,14 @@
     int unsigned planes = 1 << committed[0][3:0];
     int unsigned chirps = NUM_TX << committed[0][7:4];
     int unsigned limit = 2 * chirp_period - (beat_interval << 7) - (128 * NUM_RX / 2);
+    // An aborted frame may leave stream flags, which the specification neither requires nor forbids
+    logic [31:0] stream_flags = 32'h1 << ERR_CHIRP_SHORT | 32'h1 << ERR_CHIRP_LONG |
+        32'h1 << ERR_SLOT_ERROR;
     target_t saturating = '{range_bin: 52.3, doppler_bin: 4.0, azimuth: 0.0, elevation: 0.0,
                         amplitude: 1.5, phase: 0.0};
 
     handler_enable = 1'b0;
+    wait (!handler_busy);
     reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
     reg_write(REG_ERR_STATUS, 32'hffff_ffff);
     reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
@@ -355,8 +359,10 @@
                  32'h1 << ERR_ANGLE_OVERFLOW | 32'h1 << ERR_LIST_OVERFLOW, "saturation and clips");
     staged = saved;
 
-    // list overflow, every cell detected, and AXI errors one at a time during the same frame
-    reg_write(REG_ERR_ENABLE, 32'h1 << ERR_LIST_OVERFLOW | 32'h1 << ERR_AXI_ERROR);
+    // AXI errors one at a time in the first planes of a frame, then its list overflow, every cell
+    // being detected. The list closes only after the last plane, long after the last AXI error,
+    // and its enable is set in between, so each ERROR has one cause.
+    reg_write(REG_ERR_ENABLE, 32'h1 << ERR_AXI_ERROR);
     staged[5] = 32'd1 << 16;
     program_profile();
     fork
@@ -365,10 +371,10 @@
         addr_t targets[4];
         logic [1:0] responses[4] = '{RESP_SLVERR, RESP_DECERR, RESP_SLVERR, RESP_DECERR};
         bit writes[4] = '{1'b0, 1'b0, 1'b1, 1'b1};
-        targets[0] = CUBE_BASE[0] + addr_t'(plane) * 20;
-        targets[1] = CUBE_BASE[0] + addr_t'(plane) * 50;
-        targets[2] = POWER_BASE[0] + addr_t'(4 << committed[0][7:4]) * 80;
-        targets[3] = CUBE_BASE[0] + addr_t'(plane) * 110;
+        targets[0] = CUBE_BASE[0] + addr_t'(plane) * 8;
+        targets[1] = CUBE_BASE[0] + addr_t'(plane) * 16;
+        targets[2] = POWER_BASE[0] + addr_t'(4 << committed[0][7:4]) * 24;
+        targets[3] = CUBE_BASE[0] + addr_t'(plane) * 32;
         for (int k = 0; k < 4; k++) begin
           logic [31:0] count;
           logic [31:0] count_before;
@@ -405,6 +411,7 @@
                                  responses[k] == RESP_SLVERR ? "SLVERR" : "DECERR"),
                        32'h1 << ERR_LIST_OVERFLOW | 32'h1 << ERR_ANGLE_OVERFLOW);
         end
+        reg_write(REG_ERR_ENABLE, 32'h1 << ERR_LIST_OVERFLOW);
       end
     join
     table_done++;
@@ -419,7 +426,7 @@
     table_frame_sent();
     table_done++;
     table_wait_done(1_500_000);
-    table_expect(32'h1 << ERR_ABORTED, 0, "early frame start");
+    table_expect(32'h1 << ERR_ABORTED, stream_flags, "early frame start");
 
     // chirp buffer overflow, the last port lagging beyond the skew limit; every later beat of the
     // aborted frame is discarded
@@ -427,7 +434,7 @@
     table_frame_sent(40);
     port_skew[NUM_PORTS-1] = 0;
     wait_idle(1_000_000);
-    table_expect(32'h1 << ERR_ABORTED, 0, "chirp buffer overflow");
+    table_expect(32'h1 << ERR_ABORTED, stream_flags, "chirp buffer overflow");
 
     // refused while disabled
     reg_write(REG_ERR_ENABLE, 32'h1 << ERR_DISABLED);
@@ -447,11 +454,13 @@
     staged = saved;
     program_profile();
 
-    // refused for want of a slot: the last write-back of the first frame is held in the memory,
-    // so its slot stays BACK while the second frame streams and the third asks
+    // refused for want of a slot: the B response of the first frame's last write-back burst is
+    // held, so its slot stays BACK while the second frame streams and the third asks. Only the
+    // last burst is held, so that no other write queues behind it.
     reg_write(REG_ERR_ENABLE, 32'h1 << ERR_NO_FREE_SLOT);
     wait_idle(1_000_000);
-    u_mem.extra_write_latency_at[CUBE_BASE[0]+addr_t'(plane)*addr_t'(planes-1)] = 600_000;
+    u_mem.hold_write(AXI_ID_W'(WR_DOPPLER), CUBE_BASE[0] + addr_t'(plane) * addr_t'(planes) - 512,
+                     600_000);
     table_frame_sent();
     table_frame_sent();
     table_refused(2);
