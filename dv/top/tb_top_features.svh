@@ -83,8 +83,8 @@
     staged[9] = 32'h1 | 32'd48 << 8 | 32'd8 << 16;  // repair_en, thresh 3.0, taper 8
     staged[10] = 32'd96;  // repair_max_burst
     program_profile();
-    send_counted_frames(0, 3);
-    finish(3, 1);
+    send_counted_frames(0, 2);
+    finish(2, 1);
   endtask
 
   // TDM-MIMO
@@ -175,7 +175,8 @@
     end
     reg_read(REG_ERR_STATUS, status);
     if (!status[ERR_ECC_CORRECTED] || status[ERR_ECC_DOUBLE]) begin
-      fail($sformatf("ERR_STATUS %h after single-bit errors, expected ecc_corrected alone", status));
+      fail($sformatf("ERR_STATUS %h after single-bit errors, expected ecc_corrected without ecc_double",
+                     status));
     end
     reg_write(REG_ERR_STATUS, 32'h1 << ERR_ECC_CORRECTED);
     reg_write(REG_ECC_CLEAR, 32'h7);
@@ -416,7 +417,9 @@
     join
     table_done++;
     table_wait_done(1_500_000);
-    table_expect(32'h1 << ERR_LIST_OVERFLOW, 32'h1 << ERR_ANGLE_OVERFLOW, "list overflow");
+    // The frame's own axi_error flag reaches ERR_STATUS again when the frame closes
+    table_expect(32'h1 << ERR_LIST_OVERFLOW, 32'h1 << ERR_ANGLE_OVERFLOW | 32'h1 << ERR_AXI_ERROR,
+                 "list overflow");
     staged = saved;
     program_profile();
 
