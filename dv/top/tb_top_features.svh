@@ -90,7 +90,8 @@
   // TDM-MIMO
   // The same moving target with the correction on (frame 0) and off (frame 1)
   task automatic run_tdm();
-    int unsigned step = (65536 + 6 * (1 << committed[0][7:4])) / (12 * (1 << committed[0][7:4]));
+    int unsigned loops = 1 << committed[0][7:4];
+    int unsigned step = (65536 + NUM_TX * loops / 2) / (NUM_TX * loops);  // rounded
     staged[11] = 32'h1 | step << 16;
     program_profile();
     send_frame(0);
