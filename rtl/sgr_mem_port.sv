@@ -75,6 +75,7 @@ module sgr_mem_port
   localparam int unsigned PAGE_LSB = 12;
   localparam int unsigned BEAT_LSB = 5;
   localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned CUBE_SLOTS = 4;  // write slots only the cube writer may take
   localparam int unsigned CMD_PTR_W = $clog2(CMD_DEPTH);
   localparam int unsigned PENDING_W = 10;  // accepted beats not yet moved, per client
   localparam logic [2:0] FULL_SIZE = 3'd5;
@@ -318,18 +319,26 @@ module sgr_mem_port
   assign rd_resp_o = rd_resp_q;
 
   // WRITE ARBITER, FIXED PRIORITY
+  // The other clients may hold at most MAX_WRITES - CUBE_SLOTS slots, counting both pieces of a
+  // split request. Their B responses can be held back by the slave for a long time, and without
+  // the reserve their queued bursts would take every slot from the cube writer and ingress would
+  // overflow.
   logic [NUM_WR_CLIENTS-1:0] wr_grant;
   logic [1:0] wr_grant_index;
   logic ws_valid_q;
   logic [1:0] ws_client_q;
   pieces_t ws_cut_q;
+  logic [SLOT_W:0] other_busy_q;
+  logic other_room;
+
+  assign other_room = 32'(other_busy_q) + 2 <= MAX_WRITES - CUBE_SLOTS;
 
   always_comb begin
     wr_grant = '0;
     wr_grant_index = '0;
     if (!ws_valid_q && rst_ni) begin
       for (int c = NUM_WR_CLIENTS - 1; c >= 0; c--) begin
-        if (wr_req_valid_i[c]) begin
+        if (wr_req_valid_i[c] && (c == WR_CUBE || other_room)) begin
           wr_grant = '0;
           wr_grant[c] = 1'b1;
           wr_grant_index = 2'(c);
@@ -438,6 +447,16 @@ module sgr_mem_port
       end
       if (aw_load) order_tail_q[ws_client_q] <= order_tail_q[ws_client_q] + 1'b1;
       if (b_pop) order_head_q[b_client] <= order_head_q[b_client] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_busy_q <= '0;
+    end else begin
+      other_busy_q <= other_busy_q
+        + ((aw_load && ws_client_q != 2'(WR_CUBE)) ? (SLOT_W + 1)'(1) : '0)
+        - ((b_pop && b_client != 2'(WR_CUBE)) ? (SLOT_W + 1)'(1) : '0);
     end
   end
 
@@ -730,6 +749,7 @@ module sgr_mem_port
       wlast_a,
       w_fire && aw_len_fifo_q.size() != 0 |-> m_axi_wlast_o == (w_count_q == aw_len_fifo_q[0]))
   `SGR_ASSERT(writes_bound_a, 32'(writes_outstanding_q) <= MAX_WRITES)
+  `SGR_ASSERT(cube_reserve_a, 32'(other_busy_q) <= MAX_WRITES - CUBE_SLOTS)
   `SGR_ASSERT(reserve_doppler_a, 32'(reserved_q[RD_DOPPLER]) <= DOPPLER_TAGS)
   `SGR_ASSERT(reserve_angle_a, 32'(reserved_q[RD_ANGLE]) <= ANGLE_TAGS)
   `SGR_ASSERT(bq_bound_a, bq_count_q <= 2'd2)

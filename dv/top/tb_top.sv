@@ -1308,9 +1308,9 @@ module tb_top;
 
   // The B response of frame 0's last write-back burst is held until frame 1 has been sent, so slot 0
   // can be freed only long after CFAR and the angle engine are done with frame 0. Frame 2 waits for
-  // that slot and starts in the first cycles after STATUS shows it FREE. Only the last burst is
-  // held, because later write-back bursts would queue behind it on their ID and take every write
-  // slot from the cube writer.
+  // that slot and starts in the first cycles after STATUS shows it FREE. By default the last burst
+  // is held. With +hold_plane_start the last plane's first burst is held, so the later write-back
+  // bursts queue behind it on their ID while frame 1's cube writes need write slots.
   task automatic run_slot_wait();
     logic [31:0] status;
     int unsigned hold = 400_000;
@@ -1318,8 +1318,15 @@ module tb_top;
     longint unsigned write_back_done;
     int unsigned plane = (NUM_VCH * 4) << committed[0][7:4];
     void'($value$plusargs("slot_hold=%d", hold));
-    u_mem.hold_write(AXI_ID_W'(WR_DOPPLER),
-                     CUBE_BASE[0] + addr_t'(plane) * addr_t'(1 << committed[0][3:0]) - 512, hold);
+    // With +hold_plane_start the first write-back burst of the last plane is held instead, so every
+    // later Doppler write queues behind it on its ID while frame 1 streams in.
+    if ($test$plusargs("hold_plane_start")) begin
+      u_mem.hold_write(AXI_ID_W'(WR_DOPPLER),
+                       CUBE_BASE[0] + addr_t'(plane) * addr_t'((1 << committed[0][3:0]) - 1), hold);
+    end else begin
+      u_mem.hold_write(AXI_ID_W'(WR_DOPPLER),
+                       CUBE_BASE[0] + addr_t'(plane) * addr_t'(1 << committed[0][3:0]) - 512, hold);
+    end
     phase_monitor = 1'b1;
     send_frame(0);
     send_frame(1);
