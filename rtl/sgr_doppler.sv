@@ -40,7 +40,10 @@ module sgr_doppler
   // FRAME ERRORS
   output logic                     err_valid_o,
   output logic                     err_slot_o,
-  output err_flags_t               err_flags_o
+  output err_flags_t               err_flags_o,
+  // PLANE BUFFER ECC
+  input  ecc_inject_t              ecc_inject_i,
+  output ecc_event_t               ecc_event_o
 );
 
   `include "sgr_assert.svh"
@@ -178,36 +181,35 @@ module sgr_doppler
   // COMPUTE
   // The first plane of a frame waits for the lanes to empty, because the
   // lanes take their size and scaling from the plane that enters them.
-  logic  [ BUF_W-1:0] cmp_ptr_q;
-  logic               half_ptr_q;
-  logic  [       1:0] half_free;
-  logic               cmp_idle;
-  logic               cmp_job_valid;
-  logic               cmp_job_ready;
-  logic               cmp_fire;
-  logic               cmp_slot;
-  logic               cmp_first;
+  logic  [   BUF_W-1:0] cmp_ptr_q;
+  logic                 half_ptr_q;
+  logic  [         1:0] half_free;
+  logic                 cmp_idle;
+  logic                 cmp_job_valid;
+  logic                 cmp_job_ready;
+  logic                 cmp_fire;
+  logic                 cmp_slot;
+  logic                 cmp_first;
 
-  logic               cmp_rd_en;
-  logic  [ BUF_W-1:0] cmp_rd_buf;
-  logic               cmp_rd_bank;
-  logic  [BEAT_W-1:0] cmp_rd_addr;
-  logic  [WORD_W-1:0] cmp_rd_data;
-  logic               cmp_wr_en;
-  logic  [ BUF_W-1:0] cmp_wr_buf;
-  logic               cmp_wr_bank;
-  logic  [BEAT_W-1:0] cmp_wr_addr;
-  logic  [WORD_W-1:0] cmp_wr_data;
-  logic               res_valid;
-  cplx_t [ LANES-1:0] res_data;
-  logic  [LOOP_W-1:0] res_bin;
-  logic               res_first;
-  logic               res_last;
-  logic               res_half;
-  logic               cmp_done;
-  logic  [ BUF_W-1:0] cmp_done_buf;
-  logic               cmp_ovf;
-  logic  [ BUF_W-1:0] cmp_ovf_buf;
+  logic                 cmp_rd_en;
+  logic  [   BUF_W-1:0] cmp_rd_buf;
+  logic                 cmp_rd_bank;
+  logic  [  BEAT_W-1:0] cmp_rd_addr;
+  logic  [  WORD_W-1:0] cmp_rd_data;
+  logic                 cmp_wr_en;
+  logic  [   BUF_W-1:0] cmp_wr_buf;
+  logic                 cmp_wr_bank;
+  logic  [  BEAT_W-1:0] cmp_wr_addr;
+  logic  [  WORD_W-1:0] cmp_wr_data;
+  logic                 res_valid;
+  cplx_t [   LANES-1:0] res_data;
+  logic  [  LOOP_W-1:0] res_bin;
+  logic                 res_first;
+  logic                 res_last;
+  logic                 res_half;
+  logic                 cmp_done;
+  logic  [   BUF_W-1:0] cmp_done_buf;
+  logic  [NUM_BUFS-1:0] cmp_ovf;
 
   assign cmp_slot = desc_q[cmp_ptr_q].slot;
   assign cmp_first = desc_q[cmp_ptr_q].first;
@@ -238,6 +240,8 @@ module sgr_doppler
     .job_l_log2_i   (ctx_i[cmp_slot].prof.l_log2),
     .job_scale_i    (ctx_i[cmp_slot].prof.doppler_scale),
     .job_dwin_bank_i(ctx_i[cmp_slot].prof.dwin_bank),
+    .job_tdm_en_i   (ctx_i[cmp_slot].prof.tdm_en),
+    .job_tdm_step_i (ctx_i[cmp_slot].prof.tdm_step),
     .idle_o         (cmp_idle),
     .rd_en_o        (cmp_rd_en),
     .rd_buf_o       (cmp_rd_buf),
@@ -261,8 +265,7 @@ module sgr_doppler
     .res_half_o     (res_half),
     .done_o         (cmp_done),
     .done_buf_o     (cmp_done_buf),
-    .ovf_o          (cmp_ovf),
-    .ovf_buf_o      (cmp_ovf_buf)
+    .ovf_o          (cmp_ovf)
   );
 
   // POWER ROWS
@@ -375,6 +378,8 @@ module sgr_doppler
   );
 
   // PLANE BUFFERS
+  logic [NUM_BUFS-1:0] ecc_double;
+
   sgr_doppler_planes #(
     .NUM_BUFS (NUM_BUFS),
     .BUF_BEATS(BUF_BEATS)
@@ -398,7 +403,10 @@ module sgr_doppler
     .wb_rd_en_i    (wb_rd_en),
     .wb_rd_buf_i   (wb_rd_buf),
     .wb_rd_addr_i  (wb_rd_addr),
-    .wb_rd_data_o  (wb_rd_data)
+    .wb_rd_data_o  (wb_rd_data),
+    .ecc_inject_i  (ecc_inject_i),
+    .ecc_event_o   (ecc_event_o),
+    .ecc_double_o  (ecc_double)
   );
 
   // BUFFER ROTATION
@@ -496,8 +504,13 @@ module sgr_doppler
             (fill_err && (desc_q[fill_err_buf].slot == 1'(s)))) begin
           flags_q[s].axi_error <= 1'b1;
         end
-        if (cmp_ovf && (desc_q[cmp_ovf_buf].slot == 1'(s))) begin
-          flags_q[s].doppler_overflow <= 1'b1;
+        for (int b = 0; b < NUM_BUFS; b++) begin
+          if (cmp_ovf[b] && (desc_q[b].slot == 1'(s))) begin
+            flags_q[s].doppler_overflow <= 1'b1;
+          end
+          if (ecc_double[b] && (desc_q[b].slot == 1'(s))) begin
+            flags_q[s].ecc_double <= 1'b1;
+          end
         end
       end
     end

@@ -9,45 +9,46 @@ module sgr_doppler_compute
   localparam int unsigned WORD_W    = AXI_DATA_W / 2,
   localparam int unsigned LANES     = 4
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
   // PLANE JOBS
-  input  logic                job_valid_i,
-  output logic                job_ready_o,
-  input  logic  [  BUF_W-1:0] job_buf_i,
-  input  logic                job_half_i,       // power accumulator half
-  input  logic  [NLOG2_W-1:0] job_l_log2_i,
-  input  logic  [        7:0] job_scale_i,
-  input  logic                job_dwin_bank_i,
-  output logic                idle_o,
+  input  logic                 job_valid_i,
+  output logic                 job_ready_o,
+  input  logic  [   BUF_W-1:0] job_buf_i,
+  input  logic                 job_half_i,       // power accumulator half
+  input  logic  [ NLOG2_W-1:0] job_l_log2_i,
+  input  logic  [         7:0] job_scale_i,
+  input  logic                 job_dwin_bank_i,
+  input  logic                 job_tdm_en_i,
+  input  logic  [        15:0] job_tdm_step_i,
+  output logic                 idle_o,
   // PLANE BUFFER PORTS
-  output logic                rd_en_o,
-  output logic  [  BUF_W-1:0] rd_buf_o,
-  output logic                rd_bank_o,
-  output logic  [ BEAT_W-1:0] rd_addr_o,
-  input  logic  [ WORD_W-1:0] rd_data_i,
-  output logic                wr_en_o,
-  output logic  [  BUF_W-1:0] wr_buf_o,
-  output logic                wr_bank_o,
-  output logic  [ BEAT_W-1:0] wr_addr_o,
-  output logic  [ WORD_W-1:0] wr_data_o,
+  output logic                 rd_en_o,
+  output logic  [   BUF_W-1:0] rd_buf_o,
+  output logic                 rd_bank_o,
+  output logic  [  BEAT_W-1:0] rd_addr_o,
+  input  logic  [  WORD_W-1:0] rd_data_i,
+  output logic                 wr_en_o,
+  output logic  [   BUF_W-1:0] wr_buf_o,
+  output logic                 wr_bank_o,
+  output logic  [  BEAT_W-1:0] wr_addr_o,
+  output logic  [  WORD_W-1:0] wr_data_o,
   // DOPPLER WINDOW TABLE
-  output logic                dwin_rd_en_o,
-  output logic                dwin_bank_o,
-  output logic  [ LOOP_W-1:0] dwin_addr_o,
-  input  logic  [       15:0] dwin_data_i,
+  output logic                 dwin_rd_en_o,
+  output logic                 dwin_bank_o,
+  output logic  [  LOOP_W-1:0] dwin_addr_o,
+  input  logic  [        15:0] dwin_data_i,
   // RESULTS TO THE POWER ACCUMULATOR
-  output logic                res_valid_o,
-  output cplx_t [  LANES-1:0] res_data_o,
-  output logic  [ LOOP_W-1:0] res_bin_o,
-  output logic                res_first_o,      // first channel group of the plane
-  output logic                res_last_o,       // last result of the plane
-  output logic                res_half_o,
+  output logic                 res_valid_o,
+  output cplx_t [   LANES-1:0] res_data_o,
+  output logic  [  LOOP_W-1:0] res_bin_o,
+  output logic                 res_first_o,      // first channel group of the plane
+  output logic                 res_last_o,       // last result of the plane
+  output logic                 res_half_o,
   // EVENTS
-  output logic                done_o,           // plane results all written
-  output logic  [  BUF_W-1:0] done_buf_o,
-  output logic                ovf_o,
-  output logic  [  BUF_W-1:0] ovf_buf_o
+  output logic                 done_o,           // plane results all written
+  output logic  [   BUF_W-1:0] done_buf_o,
+  output logic  [NUM_BUFS-1:0] ovf_o             // a clip in the plane of that buffer
 );
 
   `include "sgr_assert.svh"
@@ -72,6 +73,8 @@ module sgr_doppler_compute
   logic [             NLOG2_W-1:0] l_log2_q;
   logic [                     7:0] scale_q;
   logic                            dwin_bank_q;
+  logic                            tdm_en_q;
+  logic [                    15:0] tdm_step_q;
   logic [              LOOP_W-1:0] loop_q;
   logic [             GROUP_W-1:0] group_q;
   logic [              BEAT_W-1:0] row_addr_q;
@@ -81,6 +84,7 @@ module sgr_doppler_compute
   logic                            plane_push_ready;
   logic [$clog2(FEED_DEPTH+1)-1:0] feed_count;
   logic                            read_q;  // word and coefficient on the read ports
+  logic                            fetch_q;  // code word in the plane buffer decoder
   logic                            read_last_q;
   logic [               BUF_W-1:0] read_buf_q;
 
@@ -95,6 +99,8 @@ module sgr_doppler_compute
       l_log2_q    <= NLOG2_W'($clog2(LOOPS_MIN));
       scale_q     <= '0;
       dwin_bank_q <= 1'b0;
+      tdm_en_q    <= 1'b0;
+      tdm_step_q  <= '0;
       loop_q      <= '0;
       group_q     <= '0;
       row_addr_q  <= '0;
@@ -104,6 +110,8 @@ module sgr_doppler_compute
       l_log2_q    <= job_l_log2_i;
       scale_q     <= job_scale_i;
       dwin_bank_q <= job_dwin_bank_i;
+      tdm_en_q    <= job_tdm_en_i;
+      tdm_step_q  <= job_tdm_step_i;
       loop_q      <= '0;
       group_q     <= '0;
       row_addr_q  <= '0;
@@ -123,12 +131,12 @@ module sgr_doppler_compute
   end
 
   // Reads are issued only against free feed entries, so the read and window
-  // stages never stall and the RAM output is used in the cycle after a read.
+  // stages never stall.
   logic word_valid_q;
   logic mul_valid_q;
 
-  assign issue = in_active_q &&
-      (32'(feed_count) + 32'(read_q) + 32'(word_valid_q) + 32'(mul_valid_q) < FEED_DEPTH);
+  assign issue = in_active_q && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
+      32'(word_valid_q) + 32'(mul_valid_q) < FEED_DEPTH);
 
   assign rd_en_o = issue;
   assign rd_buf_o = in_buf_q;
@@ -143,8 +151,10 @@ module sgr_doppler_compute
       read_q      <= 1'b0;
       read_last_q <= 1'b0;
       read_buf_q  <= '0;
+      fetch_q     <= 1'b0;
     end else begin
-      read_q <= issue;
+      read_q  <= issue;
+      fetch_q <= read_q;
       if (issue) begin
         read_last_q <= (loop_q == loop_last);
         read_buf_q  <= in_buf_q;
@@ -152,9 +162,21 @@ module sgr_doppler_compute
     end
   end
 
+  // The plane buffer decodes its word one cycle after the RAM read, so the
+  // coefficient waits one cycle too.
+  logic [     15:0] fetch_coef_q;
+  logic             fetch_last_q;
+  logic [BUF_W-1:0] fetch_buf_q;
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      fetch_coef_q <= dwin_data_i;
+      fetch_last_q <= read_last_q;
+      fetch_buf_q  <= read_buf_q;
+    end
+  end
+
   // READ REGISTER
-  // The word and the coefficient are registered before the multiply, because
-  // the plane buffer read runs through a six-way select.
   cplx_t [LANES-1:0] word_q;
   logic  [     15:0] coef_q;
   logic              word_last_q;
@@ -164,16 +186,16 @@ module sgr_doppler_compute
     if (!rst_ni) begin
       word_valid_q <= 1'b0;
     end else begin
-      word_valid_q <= read_q;
+      word_valid_q <= fetch_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
+    if (fetch_q) begin
       word_q      <= rd_data_i;
-      coef_q      <= dwin_data_i;
-      word_last_q <= read_last_q;
-      word_buf_q  <= read_buf_q;
+      coef_q      <= fetch_coef_q;
+      word_last_q <= fetch_last_q;
+      word_buf_q  <= fetch_buf_q;
     end
   end
 
@@ -368,59 +390,138 @@ module sgr_doppler_compute
     end
   end
 
-  // TDM-MIMO CORRECTION STAGE
-  // The phase correction is not built yet. This register stage is where its
-  // multiply will go, ahead of the in-place write and the power sum.
-  logic                 tdm_valid_q;
-  cplx_t  [  LANES-1:0] tdm_data_q;
-  logic   [ LOOP_W-1:0] tdm_bin_q;
-  logic   [GROUP_W-1:0] tdm_group_q;
-  logic                 tdm_last_q;
-  plane_t               tdm_plane_q;
-  logic   [ BEAT_W-1:0] tdm_addr_q;
+  // TDM-MIMO CORRECTION
+  // With tdm_en at 0 the phase is forced to zero, and W[0] is an exact one,
+  // so the products pass every bin unchanged.
+  localparam int unsigned SLOT_SHIFT = $clog2(NUM_RX / LANES);
+  localparam int unsigned PHASE_W = 16;
+  localparam int unsigned TWIDDLE_SHIFT = 14;
+  localparam int unsigned TWIDDLE_LOG2 = 10;
+  localparam int unsigned TDM_STAGES = 6;  // bin register to product
+  localparam int unsigned ROM_STAGE = 2;  // phase register drives the table
+  localparam int unsigned CMUL_STAGE = 3;  // table output meets the delayed bin
+
+  typedef struct packed {
+    logic [LOOP_W-1:0]  bin;
+    logic [GROUP_W-1:0] group;
+    logic               last;
+    plane_t             plane;
+    logic [BEAT_W-1:0]  addr;
+  } side_t;
+
+  logic        [    TDM_STAGES:1]            side_valid_q;
+  side_t       [    TDM_STAGES:1]            side_q;
+  cplx_t       [    CMUL_STAGE:1][LANES-1:0] bin_data_q;
+  logic        [        TX_W-1:0]            slot;
+  logic signed [        LOOP_W:0]            signed_bin;
+  logic        [     PHASE_W-1:0]            step_slot_q;
+  logic signed [        LOOP_W:0]            signed_bin_q;
+  logic        [     PHASE_W-1:0]            phase_q;
+  logic        [TWIDDLE_LOG2-1:0]            table_index;
+  cplx_t                                     twiddle;
+  cplx_t       [       LANES-1:0]            product;
+  logic        [       LANES-1:0]            product_clip;
+
+  assign slot = TX_W'(res_group_q >> SLOT_SHIFT);
+  assign signed_bin = res_bin_q[l_log2_q-1] ? $signed(
+      {1'b0, res_bin_q}
+  ) - (1 <<< l_log2_q) : $signed(
+      {1'b0, res_bin_q}
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tdm_valid_q <= 1'b0;
+      side_valid_q <= '0;
     end else begin
-      tdm_valid_q <= res_valid_q;
+      side_valid_q <= {side_valid_q[TDM_STAGES-1:1], res_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_valid_q) begin
-      tdm_data_q  <= res_data_q;
-      tdm_bin_q   <= res_bin_q;
-      tdm_group_q <= res_group_q;
-      tdm_last_q  <= res_last_q;
-      tdm_plane_q <= res_plane_q;
-      tdm_addr_q  <= BEAT_W'(res_bin_q * ROW_BEATS) + BEAT_W'(res_group_q >> 1);
+    side_q[1].bin   <= res_bin_q;
+    side_q[1].group <= res_group_q;
+    side_q[1].last  <= res_last_q;
+    side_q[1].plane <= res_plane_q;
+    side_q[1].addr  <= BEAT_W'(res_bin_q * ROW_BEATS) + BEAT_W'(res_group_q >> 1);
+    for (int k = 2; k <= TDM_STAGES; k++) begin
+      side_q[k] <= side_q[k-1];
+    end
+
+    bin_data_q[1] <= res_data_q;
+    for (int k = 2; k <= CMUL_STAGE; k++) begin
+      bin_data_q[k] <= bin_data_q[k-1];
     end
   end
 
+  // Phase index tdm_step * m * ds, kept modulo 2^16
+  always_ff @(posedge clk_i) begin
+    step_slot_q  <= tdm_en_q ? PHASE_W'(tdm_step_q * slot) : '0;
+    signed_bin_q <= signed_bin;
+    phase_q      <= PHASE_W'($signed({1'b0, step_slot_q}) * signed_bin_q);
+  end
+
+  localparam int unsigned INDEX_SHIFT = PHASE_W - TWIDDLE_LOG2;
+
+  assign table_index = TWIDDLE_LOG2'(PHASE_W'(phase_q + PHASE_W'(1 << (INDEX_SHIFT - 1))) >>
+                                     INDEX_SHIFT);
+
+  sgr_fft_twiddle_rom #(
+    .SIZE_LOG2(TWIDDLE_LOG2)
+  ) u_twiddle (
+    .clk_i (clk_i),
+    .en_i  (side_valid_q[ROM_STAGE]),
+    .addr_i(table_index),
+    .data_o(twiddle)
+  );
+
+  for (genvar k = 0; k < LANES; k++) begin : g_correct
+    sgr_cmul #(
+      .SHIFT(TWIDDLE_SHIFT)
+    ) u_cmul (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .a_i   (bin_data_q[CMUL_STAGE][k]),
+      .b_i   (twiddle),
+      .p_o   (product[k]),
+      .ovf_o (product_clip[k])
+    );
+  end
+
+  logic  tdm_valid;
+  side_t tdm_side;
+
+  assign tdm_valid = side_valid_q[TDM_STAGES];
+  assign tdm_side = side_q[TDM_STAGES];
+
   // IN-PLACE WRITE
-  assign wr_en_o = tdm_valid_q;
-  assign wr_buf_o = tdm_plane_q.buf_idx;
-  assign wr_bank_o = tdm_group_q[0];
-  assign wr_addr_o = tdm_addr_q;
-  assign wr_data_o = tdm_data_q;
+  assign wr_en_o = tdm_valid;
+  assign wr_buf_o = tdm_side.plane.buf_idx;
+  assign wr_bank_o = tdm_side.group[0];
+  assign wr_addr_o = tdm_side.addr;
+  assign wr_data_o = product;
 
-  assign res_valid_o = tdm_valid_q;
-  assign res_data_o = tdm_data_q;
-  assign res_bin_o = tdm_bin_q;
-  assign res_first_o = (tdm_group_q == '0);
-  assign res_last_o = tdm_last_q;
-  assign res_half_o = tdm_plane_q.half;
+  assign res_valid_o = tdm_valid;
+  assign res_data_o = product;
+  assign res_bin_o = tdm_side.bin;
+  assign res_first_o = (tdm_side.group == '0);
+  assign res_last_o = tdm_side.last;
+  assign res_half_o = tdm_side.plane.half;
 
-  assign done_o = tdm_valid_q && tdm_last_q;
-  assign done_buf_o = tdm_plane_q.buf_idx;
+  assign done_o = tdm_valid && tdm_side.last;
+  assign done_buf_o = tdm_side.plane.buf_idx;
 
   // OVERFLOW EVENTS
-  assign ovf_o = (mul_valid_q && win_clip) || res_ovf_q;
-  assign ovf_buf_o = (mul_valid_q && win_clip) ? mul_buf_q : res_plane_q.buf_idx;
+  // Window, lane and correction clips can come from different planes in one
+  // cycle, so each buffer gets its own event.
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_ovf
+    assign ovf_o[b] = (mul_valid_q && win_clip && (mul_buf_q == BUF_W'(b))) ||
+        (res_ovf_q && (res_plane_q.buf_idx == BUF_W'(b))) ||
+        (tdm_valid && (|product_clip) && (tdm_side.plane.buf_idx == BUF_W'(b)));
+  end
 
-  assign idle_o = !in_active_q && !read_q && !word_valid_q && !mul_valid_q && (feed_count == '0) &&
-      !plane_valid && !res_valid_q && !tdm_valid_q;
+  assign idle_o = !in_active_q && !read_q && !fetch_q && !word_valid_q && !mul_valid_q && (feed_count == '0) &&
+      !plane_valid && !res_valid_q && (side_valid_q == '0);
 
   // CHECKS
   `SGR_ASSERT_INIT(groups_even, GROUPS % 2 == 0 && NUM_VCH % 8 == 0)

@@ -92,6 +92,7 @@ module sgr_doppler_writer
   logic                                 desc_in_ready;
 
   logic                                 read_q;
+  logic                                 fetch_q;
   logic                                 beat_valid_q;
   logic                                 read_last_q;
   logic                                 read_burst_end_q;
@@ -99,7 +100,8 @@ module sgr_doppler_writer
   wb_burst_t                            read_burst_q;
 
   assign job_ready_o = !active_q;
-  assign issue = active_q && (32'(data_count) + 32'(read_q) + 32'(beat_valid_q) < DATA_DEPTH);
+  assign issue = active_q &&
+      (32'(data_count) + 32'(read_q) + 32'(fetch_q) + 32'(beat_valid_q) < DATA_DEPTH);
   assign issue_last = (beat_q + 1'b1 == beats_q);
   assign issue_burst_end = (beat_q[$clog2(MAX_BURST)-1:0] == '1);
 
@@ -154,6 +156,27 @@ module sgr_doppler_writer
     end
   end
 
+  // DECODE CYCLE
+  // The plane buffer decodes the beat one cycle after the RAM read.
+  logic      fetch_burst_end_q;
+  wb_burst_t fetch_burst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q           <= 1'b0;
+      fetch_burst_end_q <= 1'b0;
+    end else begin
+      fetch_q           <= read_q;
+      fetch_burst_end_q <= read_burst_end_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      fetch_burst_q <= read_burst_q;
+    end
+  end
+
   // BEAT REGISTER
   logic      beat_burst_end_q;
   beat_t     wb_data_q;
@@ -164,15 +187,15 @@ module sgr_doppler_writer
       beat_valid_q     <= 1'b0;
       beat_burst_end_q <= 1'b0;
     end else begin
-      beat_valid_q     <= read_q;
-      beat_burst_end_q <= read_burst_end_q;
+      beat_valid_q     <= fetch_q;
+      beat_burst_end_q <= fetch_burst_end_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
+    if (fetch_q) begin
       wb_data_q    <= rd_data_i;
-      beat_burst_q <= read_burst_q;
+      beat_burst_q <= fetch_burst_q;
     end
   end
 

@@ -14,6 +14,20 @@ module sgr_secded_dec
   output logic              double_o   // uncorrectable, data passed as read
 );
 
+  // The column table is a parameter, so that simulation does not search
+  // for the columns on every evaluation.
+  typedef logic [DATA_W-1:0][CHECK_W-1:0] column_table_t;
+
+  function automatic column_table_t column_table();
+    column_table_t columns;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      columns[i] = CHECK_W'(column(CHECK_W, i));
+    end
+    return columns;
+  endfunction
+
+  localparam column_table_t COLUMNS = column_table();
+
   logic [ DATA_W-1:0] data;
   logic [CHECK_W-1:0] syndrome;
   logic [ DATA_W-1:0] flip;
@@ -25,7 +39,7 @@ module sgr_secded_dec
     syndrome = code_i[CODE_W-1:DATA_W];
     for (int unsigned i = 0; i < DATA_W; i++) begin
       if (data[i]) begin
-        syndrome ^= CHECK_W'(column(CHECK_W, i));
+        syndrome ^= COLUMNS[i];
       end
     end
   end
@@ -33,7 +47,7 @@ module sgr_secded_dec
   // CORRECTION
   always_comb begin
     for (int unsigned i = 0; i < DATA_W; i++) begin
-      flip[i] = (syndrome == CHECK_W'(column(CHECK_W, i)));
+      flip[i] = (syndrome == COLUMNS[i]);
     end
   end
 

@@ -12,13 +12,27 @@ module sgr_secded_enc
   output logic [CODE_W-1:0] code_o
 );
 
+  // The column table is a parameter, so that simulation does not search
+  // for the columns on every evaluation.
+  typedef logic [DATA_W-1:0][CHECK_W-1:0] column_table_t;
+
+  function automatic column_table_t column_table();
+    column_table_t columns;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      columns[i] = CHECK_W'(column(CHECK_W, i));
+    end
+    return columns;
+  endfunction
+
+  localparam column_table_t COLUMNS = column_table();
+
   logic [CHECK_W-1:0] check;
 
   always_comb begin
     check = '0;
     for (int unsigned i = 0; i < DATA_W; i++) begin
       if (data_i[i]) begin
-        check ^= CHECK_W'(column(CHECK_W, i));
+        check ^= COLUMNS[i];
       end
     end
   end

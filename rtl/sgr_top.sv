@@ -377,7 +377,9 @@ module sgr_top
     .wm_count_o     (wm_count),
     .err_valid_o    (err_valid[1]),
     .err_slot_o     (err_slot[1]),
-    .err_flags_o    (err_flags[1])
+    .err_flags_o    (err_flags[1]),
+    .ecc_inject_i   (ecc_inject[ECC_PLANE]),
+    .ecc_event_o    (ecc_event[ECC_PLANE])
   );
 
   sgr_cfar u_cfar (

@@ -48,7 +48,7 @@ def main():
     worst = 0.0
 
     for line in open(build / "frames.txt"):
-        number, slot, n_log2, l_log2, scale, shift, bank, cube, power, overflow = line.split()
+        number, _, n_log2, l_log2, scale, _, bank, cube, _, overflow, _, _ = line.split()
         n_log2, l_log2, scale, bank = int(n_log2), int(l_log2), int(scale), int(bank)
         cube = int(cube, 16)
         loops = 1 << l_log2

@@ -10,10 +10,11 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from sgr_model.params import hann_window  # noqa: E402
+from sgr_model.params import Profile, hann_window  # noqa: E402
 from sgr_model.stages import doppler, power_map  # noqa: E402
 
 LOOPS_MAX = 256
+NUM_TX = 12
 BEAT_BYTES = 32
 CUBE_BASE = (0x10000000, 0x30000000)
 POWER_BASE = (0x50000000, 0x58000000)
@@ -21,10 +22,10 @@ SLOT_STRIDE = 0x01000000  # later frames of a slot move up, so stale data is cau
 
 
 def frame_spec(text):
-    """n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude"""
+    """n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude[,tdm_step]"""
     fields = [int(f, 0) for f in text.split(",")]
-    if len(fields) != 6:
-        raise argparse.ArgumentTypeError(f"frame needs 6 fields: {text}")
+    if len(fields) not in (6, 7):
+        raise argparse.ArgumentTypeError(f"frame needs 6 or 7 fields: {text}")
     return fields
 
 
@@ -92,7 +93,8 @@ def main():
     parser.add_argument("--vch", type=int, default=192)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frame", type=frame_spec, action="append", required=True,
-                        help="n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude")
+                        help="n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude"
+                             "[,tdm_step], the last field turning TDM-MIMO correction on")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -103,7 +105,10 @@ def main():
     with open(args.out / "frames.txt", "w") as frames, \
          open(args.out / "mem_in.txt", "w") as mem_in, \
          open(args.out / "mem_exp.txt", "w") as mem_exp:
-        for number, (n_log2, l_log2, scale, shift, bank, amplitude) in enumerate(args.frame):
+        for number, spec in enumerate(args.frame):
+            n_log2, l_log2, scale, shift, bank, amplitude = spec[:6]
+            tdm_en = int(len(spec) == 7)
+            tdm_step = spec[6] if tdm_en else 0
             slot = number % 2
             n, loops = 1 << n_log2, 1 << l_log2
             cube_base = CUBE_BASE[slot] + slot_frames[slot] * SLOT_STRIDE
@@ -112,15 +117,21 @@ def main():
 
             re, im = samples(rng, n, loops, args.vch, amplitude)
             dop_re, dop_im, overflow = doppler(re, im, l_log2, scale, tables[bank])
+            if tdm_en:
+                from sgr_model.stages import tdm_correct
+                profile = Profile(l_log2=l_log2, tdm_en=1, tdm_step=tdm_step)
+                dop_re, dop_im, clipped = tdm_correct(dop_re, dop_im, profile, NUM_TX,
+                                                      args.vch // NUM_TX)
+                overflow = overflow or clipped
             power = power_map(dop_re, dop_im, shift)
 
             frames.write(f"{number} {slot} {n_log2} {l_log2} {scale} {shift} {bank} "
-                         f"{cube_base:x} {power_base:x} {int(overflow)}\n")
+                         f"{cube_base:x} {power_base:x} {int(overflow)} {tdm_en} {tdm_step}\n")
             write_region(mem_in, cube_base, beats(re, im))
             write_region(mem_exp, cube_base, beats(dop_re, dop_im))
             write_region(mem_exp, power_base, power_beats(power))
             print(f"frame {number}: slot {slot} N {n} L {loops} scale {scale:#x} shift {shift} "
-                  f"bank {bank} overflow {overflow}")
+                  f"bank {bank} tdm {tdm_en} step {tdm_step} overflow {overflow}")
 
     with open(args.out / "dwin.txt", "w") as out:
         for table in tables:

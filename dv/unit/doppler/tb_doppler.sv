@@ -45,6 +45,8 @@ module tb_doppler;
   logic                     err_valid;
   logic                     err_slot;
   err_flags_t               err_flags;
+  ecc_inject_t              ecc_inject;
+  ecc_event_t               ecc_event;
 
   sgr_doppler u_dut (
     .clk_i          (clk),
@@ -78,7 +80,9 @@ module tb_doppler;
     .wm_count_o     (wm_count),
     .err_valid_o    (err_valid),
     .err_slot_o     (err_slot),
-    .err_flags_o    (err_flags)
+    .err_flags_o    (err_flags),
+    .ecc_inject_i   (ecc_inject),
+    .ecc_event_o    (ecc_event)
   );
 
   // SETTINGS
@@ -108,6 +112,8 @@ module tb_doppler;
   longint unsigned f_cube[MAX_FRAMES];
   longint unsigned f_power[MAX_FRAMES];
   bit f_ovf[MAX_FRAMES];
+  bit f_tdm_en[MAX_FRAMES];
+  int unsigned f_tdm_step[MAX_FRAMES];
   bit f_axi[MAX_FRAMES];  // an error response was injected
 
   beat_t mem[longint unsigned];
@@ -148,7 +154,7 @@ module tb_doppler;
     int count;
     longint unsigned addr;
     beat_t data;
-    int unsigned number, slot, nlog2, llog2, scale, shift, bank, ovf;
+    int unsigned number, slot, nlog2, llog2, scale, shift, bank, ovf, tdm_en, tdm_step;
     longint unsigned cube, power;
     logic [15:0] coef;
 
@@ -156,7 +162,7 @@ module tb_doppler;
     if (fd == 0) $fatal(1, "no frames.txt in %s", vectors);
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %h %h %d\n",
+        "%d %d %d %d %d %d %d %h %h %d %d %d\n",
         number,
         slot,
         nlog2,
@@ -166,8 +172,10 @@ module tb_doppler;
         bank,
         cube,
         power,
-        ovf
-    ) == 10) begin
+        ovf,
+        tdm_en,
+        tdm_step
+    ) == 12) begin
       f_slot[num_frames]  = slot;
       f_nlog2[num_frames] = nlog2;
       f_llog2[num_frames] = llog2;
@@ -177,6 +185,8 @@ module tb_doppler;
       f_cube[num_frames]  = cube;
       f_power[num_frames] = power;
       f_ovf[num_frames]   = ovf[0];
+      f_tdm_en[num_frames] = tdm_en[0];
+      f_tdm_step[num_frames] = tdm_step;
       f_axi[num_frames]   = 1'b0;
       num_frames++;
     end
@@ -251,6 +261,8 @@ module tb_doppler;
     ctx[s].prof.doppler_scale <= 8'(f_scale[f]);
     ctx[s].prof.power_shift <= 5'(f_shift[f]);
     ctx[s].prof.dwin_bank <= f_bank[f][0];
+    ctx[s].prof.tdm_en <= f_tdm_en[f];
+    ctx[s].prof.tdm_step <= 16'(f_tdm_step[f]);
     ctx[s].frame <= FRAME_W'(f + 16'h100);
     ctx[s].cube_base <= addr_t'(f_cube[f]);
     ctx[s].power_base <= addr_t'(f_power[f]);
@@ -742,6 +754,7 @@ module tb_doppler;
     wr_err = 1'b0;
     pow_ready = 1'b0;
     dwin_data = '0;
+    ecc_inject = '0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

@@ -1,0 +1,6 @@
+// build: rx4
+// pre: python3 $ROOT/dv/unit/doppler/gen_doppler_vectors.py --out $BUILD --vch 48 --seed 83 --frame 3,5,0x1f,3,0,10000,171 --frame 2,8,0xff,6,1,9000,21 --frame 3,6,0x15,0,0,4000,12345
+// plusargs: +vectors=$BUILD +seed=83 +max_cycles=300000
+// post: python3 $ROOT/dv/unit/doppler/check_energy.py $BUILD 48
+--top-module tb_doppler
+dv/unit/doppler/tb_doppler.sv

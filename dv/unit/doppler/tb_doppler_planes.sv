@@ -1,0 +1,424 @@
+module tb_doppler_planes;
+  import sgr_pkg::*;
+
+  localparam int unsigned NUM_BUFS = 3;
+  localparam int unsigned BUF_BEATS = LOOPS_MAX * NUM_VCH / 8;
+  localparam int unsigned BUF_W = $clog2(NUM_BUFS);
+  localparam int unsigned BEAT_W = $clog2(BUF_BEATS);
+  localparam int unsigned WORD_W = AXI_DATA_W / 2;
+  localparam int unsigned CODE_W = WORD_W + 9;
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned ROLE_CYCLES = 3000;  // cycles before the buffers change roles
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [CODE_W-1:0] flip_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  logic                       fill_wr_en;
+  logic        [   BUF_W-1:0] fill_wr_buf;
+  logic        [  BEAT_W-1:0] fill_wr_addr;
+  beat_t                      fill_wr_data;
+  logic                       cmp_rd_en;
+  logic        [   BUF_W-1:0] cmp_rd_buf;
+  logic                       cmp_rd_bank;
+  logic        [  BEAT_W-1:0] cmp_rd_addr;
+  word_t                      cmp_rd_data;
+  logic                       cmp_wr_en;
+  logic        [   BUF_W-1:0] cmp_wr_buf;
+  logic                       cmp_wr_bank;
+  logic        [  BEAT_W-1:0] cmp_wr_addr;
+  word_t                      cmp_wr_data;
+  logic                       wb_rd_en;
+  logic        [   BUF_W-1:0] wb_rd_buf;
+  logic        [  BEAT_W-1:0] wb_rd_addr;
+  beat_t                      wb_rd_data;
+  ecc_inject_t                ecc_inject;
+  ecc_event_t                 ecc_event;
+  logic        [NUM_BUFS-1:0] ecc_double;
+
+  sgr_doppler_planes #(
+    .NUM_BUFS (NUM_BUFS),
+    .BUF_BEATS(BUF_BEATS)
+  ) u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .fill_wr_en_i  (fill_wr_en),
+    .fill_wr_buf_i (fill_wr_buf),
+    .fill_wr_addr_i(fill_wr_addr),
+    .fill_wr_data_i(fill_wr_data),
+    .cmp_rd_en_i   (cmp_rd_en),
+    .cmp_rd_buf_i  (cmp_rd_buf),
+    .cmp_rd_bank_i (cmp_rd_bank),
+    .cmp_rd_addr_i (cmp_rd_addr),
+    .cmp_rd_data_o (cmp_rd_data),
+    .cmp_wr_en_i   (cmp_wr_en),
+    .cmp_wr_buf_i  (cmp_wr_buf),
+    .cmp_wr_bank_i (cmp_wr_bank),
+    .cmp_wr_addr_i (cmp_wr_addr),
+    .cmp_wr_data_i (cmp_wr_data),
+    .wb_rd_en_i    (wb_rd_en),
+    .wb_rd_buf_i   (wb_rd_buf),
+    .wb_rd_addr_i  (wb_rd_addr),
+    .wb_rd_data_o  (wb_rd_data),
+    .ecc_inject_i  (ecc_inject),
+    .ecc_event_o   (ecc_event),
+    .ecc_double_o  (ecc_double)
+  );
+
+  // SETTINGS
+  int unsigned seed = 1;
+  int unsigned cycles = 30000;
+  int unsigned inject_pct = 3;  // chance per cycle of arming an injection
+  int unsigned double_pct = 40;  // share of injections with two bits
+  int errors = 0;
+
+  function automatic int unsigned urand(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic word_t random_word();
+    word_t value;
+    for (int k = 0; k < WORD_W / 32; k++) value[32*k+:32] = $urandom;
+    return value;
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    if (errors >= 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  // SHADOW MEMORY
+  // Every written word keeps its data as written and the bits that the
+  // injection flipped in its code word.
+  word_t shadow_data[longint unsigned];
+  flip_t shadow_flip[longint unsigned];
+  longint unsigned written[NUM_BUFS][$];
+
+  function automatic longint unsigned key(int unsigned buf_idx, int unsigned bank,
+                                          int unsigned addr);
+    return (longint'(buf_idx) << 32) | (longint'(bank) << 24) | longint'(addr);
+  endfunction
+
+  task automatic store(int unsigned buf_idx, int unsigned bank, int unsigned addr, word_t data,
+                       flip_t flip);
+    longint unsigned k;
+    k = key(buf_idx, bank, addr);
+    if (!shadow_data.exists(k)) written[buf_idx].push_back(k);
+    shadow_data[k] = data;
+    shadow_flip[k] = flip;
+  endtask
+
+  // Expected read result of a word: data, and 0 clean, 1 corrected, 2 double
+  function automatic int outcome(longint unsigned k, output word_t data);
+    flip_t flip;
+    flip = shadow_flip[k];
+    data = shadow_data[k];
+    if ($countones(flip) == 2) begin
+      data = data ^ flip[WORD_W-1:0];
+      return 2;
+    end
+    return $countones(flip);
+  endfunction
+
+  // EXPECTED READS
+  // Words 0 is the compute read, words 1 and 2 the write-back beat.
+  typedef struct {
+    bit          valid[3];
+    word_t       want[3];
+    int          result[3];
+    int unsigned buf_idx[3];
+  } read_t;
+
+  read_t pending                    [3];  // reads of the last three cycles, newest first
+  bit    inject_armed = 1'b0;
+  bit    inject_continuous = 1'b0;
+  bit    spent = 1'b0;
+  int    injections_expected = 0;
+  bit    injected_expected_q = 1'b0;
+  int    corrected_total = 0;
+  int    double_total = 0;
+  int    corrected_seen = 0;
+  int    double_seen = 0;
+  int    single_injected = 0;
+  int    double_injected = 0;
+  int    reads_total = 0;
+
+  function automatic read_t no_reads();
+    read_t r;
+    for (int w = 0; w < 3; w++) begin
+      r.valid[w] = 1'b0;
+      r.want[w] = '0;
+      r.result[w] = 0;
+      r.buf_idx[w] = 0;
+    end
+    return r;
+  endfunction
+
+  task automatic expect_read(ref read_t r, input int w, input longint unsigned k,
+                             input int unsigned buf_idx);
+    r.valid[w]   = 1'b1;
+    r.result[w]  = outcome(k, r.want[w]);
+    r.buf_idx[w] = buf_idx;
+  endtask
+
+  task automatic shift_pending(read_t now);
+    pending[2] = pending[1];
+    pending[1] = pending[0];
+    pending[0] = now;
+  endtask
+
+  // STIMULUS AND CHECKS
+  int unsigned role_fill = 0;
+  int unsigned role_cmp = 1;
+  int unsigned role_wb = 2;
+  int unsigned role_timer = 0;
+
+  task automatic drive_cycle();
+    read_t now;
+    flip_t flip;
+    bit inject_on;
+    bit cmp_target;
+    bit fill_target;
+    int unsigned rd_bank;
+    int unsigned wr_bank;
+
+    now = no_reads();
+
+    // role rotation with a quiet cycle
+    role_timer++;
+    if (role_timer == ROLE_CYCLES) begin
+      role_timer = 0;
+      role_fill = (role_fill + 1) % NUM_BUFS;
+      role_cmp = (role_cmp + 1) % NUM_BUFS;
+      role_wb = (role_wb + 1) % NUM_BUFS;
+      fill_wr_en <= 1'b0;
+      cmp_wr_en  <= 1'b0;
+      cmp_rd_en  <= 1'b0;
+      wb_rd_en   <= 1'b0;
+      shift_pending(now);
+      return;
+    end
+
+    // injection control as the control unit would drive it
+    if (!inject_armed && chance(inject_pct)) begin
+      inject_armed = 1'b1;
+      inject_continuous = chance(5);
+      ecc_inject.two_bits = chance(double_pct);
+      ecc_inject.bit_a = ECC_BIT_W'(urand(0, CODE_W - 1));
+      do
+      ecc_inject.bit_b = ECC_BIT_W'(urand(0, CODE_W - 1));
+      while (ecc_inject.bit_b == ecc_inject.bit_a);
+    end else if (inject_armed && (inject_continuous ? chance(10) : spent && chance(50))) begin
+      inject_armed = 1'b0;
+    end
+    ecc_inject.armed = inject_armed;
+    ecc_inject.continuous = inject_continuous;
+    flip = '0;
+    flip[ecc_inject.bit_a] = 1'b1;
+    if (ecc_inject.two_bits) flip[ecc_inject.bit_b] = 1'b1;
+    inject_on = inject_armed && (inject_continuous || !spent);
+    if (!inject_armed) spent = 1'b0;
+
+    // compute read and write in different banks, as the engine does
+    cmp_rd_en <= 1'b0;
+    cmp_wr_en <= 1'b0;
+    rd_bank = urand(0, NUM_BANKS - 1);
+    wr_bank = (rd_bank + urand(1, NUM_BANKS - 1)) % NUM_BANKS;
+    if (written[role_cmp].size() != 0 && chance(80)) begin
+      longint unsigned k;
+      k = written[role_cmp][$urandom%written[role_cmp].size()];
+      rd_bank = int'((k >> 24) & 64'hff);
+      wr_bank = (rd_bank + urand(1, NUM_BANKS - 1)) % NUM_BANKS;
+      cmp_rd_en   <= 1'b1;
+      cmp_rd_buf  <= BUF_W'(role_cmp);
+      cmp_rd_bank <= rd_bank[0];
+      cmp_rd_addr <= BEAT_W'(k & 64'hffffff);
+      expect_read(now, 0, k, role_cmp);
+    end
+    cmp_target = 1'b0;
+    if (chance(60)) begin
+      word_t data;
+      int unsigned addr;
+      data = random_word();
+      addr = urand(0, BUF_BEATS - 1);
+      cmp_target = inject_on;
+      cmp_wr_en   <= 1'b1;
+      cmp_wr_buf  <= BUF_W'(role_cmp);
+      cmp_wr_bank <= wr_bank[0];
+      cmp_wr_addr <= BEAT_W'(addr);
+      cmp_wr_data <= data;
+      store(role_cmp, wr_bank, addr, data, cmp_target ? flip : '0);
+    end
+
+    // fill beat
+    fill_wr_en <= 1'b0;
+    fill_target = 1'b0;
+    if (chance(50)) begin
+      beat_t data;
+      int unsigned addr;
+      addr = urand(0, BUF_BEATS - 1);
+      data = {random_word(), random_word()};
+      fill_target = inject_on && (inject_continuous || !cmp_target);
+      fill_wr_en   <= 1'b1;
+      fill_wr_buf  <= BUF_W'(role_fill);
+      fill_wr_addr <= BEAT_W'(addr);
+      fill_wr_data <= data;
+      store(role_fill, 0, addr, data[WORD_W-1:0], fill_target ? flip : '0);
+      store(role_fill, 1, addr, data[2*WORD_W-1:WORD_W],
+            (fill_target && inject_continuous) ? flip : '0);
+    end
+    if (cmp_target || fill_target) begin
+      spent = 1'b1;
+      injections_expected++;
+      if (ecc_inject.two_bits) double_injected++;
+      else single_injected++;
+    end
+
+    // write-back beat
+    wb_rd_en <= 1'b0;
+    if (written[role_wb].size() != 0 && chance(70)) begin
+      longint unsigned k;
+      int unsigned addr;
+      k = written[role_wb][$urandom%written[role_wb].size()];
+      addr = int'(k & 64'hffffff);
+      if (shadow_data.exists(
+              key(role_wb, 0, addr)
+          ) && shadow_data.exists(
+              key(role_wb, 1, addr)
+          )) begin
+        wb_rd_en   <= 1'b1;
+        wb_rd_buf  <= BUF_W'(role_wb);
+        wb_rd_addr <= BEAT_W'(addr);
+        expect_read(now, 1, key(role_wb, 0, addr), role_wb);
+        expect_read(now, 2, key(role_wb, 1, addr), role_wb);
+      end
+    end
+    shift_pending(now);
+  endtask
+
+  task automatic check_cycle();
+    read_t r;
+    int corrected;
+    int doubles;
+    bit [NUM_BUFS-1:0] want_double;
+
+    // data and per-buffer double flags, two cycles after the read
+    r = pending[1];
+    corrected = 0;
+    doubles = 0;
+    want_double = '0;
+    for (int w = 0; w < 3; w++) begin
+      if (r.valid[w]) begin
+        word_t got;
+        got = (w == 0) ? cmp_rd_data : wb_rd_data[(w-1)*WORD_W+:WORD_W];
+        reads_total++;
+        if (got !== r.want[w]) begin
+          fail($sformatf(
+               "%s word %0d: got %h want %h (outcome %0d)",
+               (w == 0) ? "compute" : "write-back",
+               w,
+               got,
+               r.want[w],
+               r.result[w]
+               ));
+        end
+        if (r.result[w] == 1) corrected++;
+        if (r.result[w] == 2) begin
+          doubles++;
+          want_double[r.buf_idx[w]] = 1'b1;
+        end
+      end
+    end
+    if (ecc_double !== want_double) begin
+      fail($sformatf("double flags %b, want %b", ecc_double, want_double));
+    end
+    corrected_total += corrected;
+    double_total += doubles;
+  endtask
+
+  // EVENT COUNTS
+  always @(posedge clk) begin
+    if (rst_n && cycle > 10) begin
+      corrected_seen += int'(ecc_event.corrected);
+      double_seen += int'(ecc_event.uncorrectable);
+    end
+  end
+
+  // MAIN
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("inject_pct=%d", inject_pct));
+    void'($value$plusargs("double_pct=%d", double_pct));
+    void'($urandom(seed));
+
+    fill_wr_en = 1'b0;
+    cmp_rd_en  = 1'b0;
+    cmp_wr_en  = 1'b0;
+    wb_rd_en   = 1'b0;
+    ecc_inject = '0;
+    for (int k = 0; k < 3; k++) pending[k] = no_reads();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      #1;
+      check_cycle();
+      if (ecc_event.injected !== injected_expected_q) begin
+        fail($sformatf("injected %b, want %b", ecc_event.injected, injected_expected_q));
+      end
+      begin
+        int count_before;
+        count_before = injections_expected;
+        drive_cycle();
+        injected_expected_q = (injections_expected != count_before);
+      end
+    end
+
+    // drain
+    for (int k = 0; k < 3; k++) begin
+      @(posedge clk);
+      #1;
+      check_cycle();
+      fill_wr_en <= 1'b0;
+      cmp_rd_en  <= 1'b0;
+      cmp_wr_en  <= 1'b0;
+      wb_rd_en   <= 1'b0;
+      ecc_inject <= '0;
+      shift_pending(no_reads());
+    end
+    repeat (3) @(posedge clk);
+
+    $display("%0d words read, %0d single and %0d double injections", reads_total, single_injected,
+             double_injected);
+    $display("corrected reads %0d (event port %0d), uncorrectable reads %0d (event port %0d)",
+             corrected_total, corrected_seen, double_total, double_seen);
+    if (corrected_seen != corrected_total) fail("corrected count differs");
+    if (double_seen != double_total) fail("uncorrectable count differs");
+    if (corrected_total == 0 || double_total == 0) fail("no corrected or no uncorrectable read");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
