@@ -93,6 +93,39 @@ Back end
 
 The Doppler engine rotates three plane buffers through fill, compute and write-back. Compute reads row ``l`` for four channels at once, so four FFT lanes run in lockstep without a transpose, and writes each result back in place at row ``d``, which it has already read. The four lanes emit the same bin in the same cycle, so the power accumulator adds four squared magnitudes into one entry, and the same entry comes back only every ``L`` cycles. After the last channel group the row is scaled, saturated, written to the power map and handed to CFAR. The engine publishes a watermark, the count of leading planes whose write-back and power row have all returned their B responses.
 
+Plane buffers
+~~~~~~~~~~~~~
+
+Every plane buffer is split into six single-port banks, so that no large array needs a second port. A word holds four samples, the four virtual channels ``4g`` to ``4g+3`` of one channel group ``g`` in one loop (or bin), and nine SECDED check bits above them, 137 bits in all. Group ``g`` lives in bank ``g mod 6`` at word ``l * NUM_RX / 2 + g / 6``, which is a plain concatenation because ``NUM_VCH / 4`` is always a multiple of six and ``NUM_RX / 2`` a power of two. A bank holds ``LOOPS_MAX * NUM_RX / 2`` words (2,048 in the default build).
+
+The three buffers still rotate through fill, compute and write-back, and a buffer is in one phase at a time, so each phase has its buffer's six banks to itself:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - accesses per cycle
+     - banks
+   * - fill
+     - one 256-bit beat written (groups ``2j`` and ``2j+1`` of a loop)
+     - banks ``2(j mod 3)`` and ``2(j mod 3) + 1``, word ``b / 3`` for beat ``b`` of the plane
+   * - compute
+     - one word read (group ``g``, loop ``l``) and one result word written (group ``g'``, bin ``d``)
+     - banks ``g mod 6`` and ``g' mod 6``
+   * - write-back
+     - one beat read
+     - the same bank pair as the fill of that beat
+
+Fill beats return in any order, so the fill turns the beat index into the bank pair and word with a constant multiply by the reciprocal of three, never a divider. Compute and write-back walk their words in order and keep the bank and word in counters.
+
+Compute reads and writes the same buffer in one cycle. The results of group ``g`` leave the lanes about ``L + 40`` cycles after its first read, so the group being written trails the group being read by one to three groups and never sits in the same bank. The read still yields to the write if both name the same bank, because the lanes cannot be stalled, and a cover point counts those cycles. When compute moves on to the next plane its reads go to the next buffer while the last results of the previous plane are still written into their own buffer.
+
+Reads take two cycles. The RAM output passes the buffer select into a code register, and the decoders sit behind it (one for the compute word and two for the write-back beat). A single-bit error is corrected on the way out. A double error passes the word on as read, so the frame completes, and sets ``ecc_double`` in the error flags of the frame that owns the buffer. Three encoders sit in front of the banks (two for the fill beat and one for the compute word). Error injection flips bits of the encoder output. An armed injection goes into one word, the compute word ahead of the low word of a fill beat, and then waits for control to disarm it. A continuous injection goes into every word written. The event port reports, per cycle, the number of corrected and of uncorrectable reads and the address of one uncorrectable word as ``{buffer, bank, word}`` (2, 3 and 15 bits).
+
+No RAM is cleared by a reset. A reset in mid-plane returns every buffer to FREE and every counter to its start, and a write that meets the reset edge may or may not land. Compute and write-back only read words that the fill of their own plane has written, so stale words and their check bits are never read after a reset, and no false ECC error can come from them.
+
+The default build uses 18 banks of 2,048 x 137 bits. The RAM wrapper maps each onto four ``fakeram7_2048x39`` macros (156 bits, 19 of them unused), which makes 72 macros for the three buffers. The two-bank 1R1W buffers before this change needed 576 ``fakeregfile`` macros without check bits.
+
 CFAR keeps the rows it needs for the range window in a row memory sized for ``2 * (Gr + Tr) + 1`` rows of ``LOOPS_MAX`` words and decides the Doppler test as rows arrive. Detections go into the detection list, which keeps the first ``LIST_DEPTH`` of each frame in order and counts the rest.
 
 The angle engine reads each detection's snapshot only when the watermark of its frame has passed its range bin. The snapshot lands by address in a double-buffered snapshot buffer, and only after its last beat does the engine walk it in ascending channel order, calibrating each channel and writing it to its grid cell, so the highest channel wins a shared cell whatever the return order was. The 64-point azimuth and 16-point elevation transforms use the shared FFT lane. Two peaks are found with quadratic interpolation, using a short iterative divider.
@@ -125,7 +158,7 @@ Memories
      - 2 tiles x 4 banks of 64-bit words, single port
      - 64-bit word
    * - plane buffer
-     - 3 buffers x 2 banks of 128-bit words, ``LOOPS_MAX * NUM_VCH`` samples each, 1R1W
+     - 3 buffers x 6 banks x ``LOOPS_MAX * NUM_RX / 2`` words of 137 bits, single port
      - 128-bit word
    * - FFT delay lines
      - per lane, up to ``RANGE_MAX / 2`` samples in the first stage
@@ -140,7 +173,7 @@ Memories
      - range window, Doppler window, calibration, channel map, two banks each, single port
      - none
 
-The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. SECDED encoders and decoders exist as shared modules, and the ECC logic in the three protected memories is not built yet (see the known issues).
+The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. SECDED encoders and decoders exist as shared modules. The plane buffers use them as described above, and the ECC logic of the chirp and tile memories is not built yet (see the known issues).
 
 Budgets
 -------
