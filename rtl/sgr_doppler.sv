@@ -57,6 +57,10 @@ module sgr_doppler
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned WORD_W = AXI_DATA_W / 2;
   localparam int unsigned LANES = 4;
+  localparam int unsigned NUM_BANKS = 6;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned BANK_WORDS = LOOPS_MAX * NUM_RX / 2;
+  localparam int unsigned WORD_AW = $clog2(BANK_WORDS);
 
   typedef enum logic [2:0] {
     BUF_FREE,
@@ -147,7 +151,8 @@ module sgr_doppler
   // PLANE FILL
   logic                 fill_wr_en;
   logic  [   BUF_W-1:0] fill_wr_buf;
-  logic  [  BEAT_W-1:0] fill_wr_addr;
+  logic  [         1:0] fill_wr_pair;
+  logic  [ WORD_AW-1:0] fill_wr_addr;
   beat_t                fill_wr_data;
   logic  [NUM_BUFS-1:0] fill_done;
   logic                 fill_err;
@@ -155,7 +160,8 @@ module sgr_doppler
 
   sgr_doppler_fill #(
     .NUM_BUFS(NUM_BUFS),
-    .BEAT_W  (BEAT_W)
+    .BEAT_W  (BEAT_W),
+    .WORD_AW (WORD_AW)
   ) u_fill (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -171,6 +177,7 @@ module sgr_doppler
     .rd_resp_i      (rd_resp_i),
     .buf_wr_en_o    (fill_wr_en),
     .buf_wr_buf_o   (fill_wr_buf),
+    .buf_wr_pair_o  (fill_wr_pair),
     .buf_wr_addr_o  (fill_wr_addr),
     .buf_wr_data_o  (fill_wr_data),
     .done_o         (fill_done),
@@ -193,13 +200,13 @@ module sgr_doppler
 
   logic                 cmp_rd_en;
   logic  [   BUF_W-1:0] cmp_rd_buf;
-  logic                 cmp_rd_bank;
-  logic  [  BEAT_W-1:0] cmp_rd_addr;
+  logic  [  BANK_W-1:0] cmp_rd_bank;
+  logic  [ WORD_AW-1:0] cmp_rd_addr;
   logic  [  WORD_W-1:0] cmp_rd_data;
   logic                 cmp_wr_en;
   logic  [   BUF_W-1:0] cmp_wr_buf;
-  logic                 cmp_wr_bank;
-  logic  [  BEAT_W-1:0] cmp_wr_addr;
+  logic  [  BANK_W-1:0] cmp_wr_bank;
+  logic  [ WORD_AW-1:0] cmp_wr_addr;
   logic  [  WORD_W-1:0] cmp_wr_data;
   logic                 res_valid;
   cplx_t [   LANES-1:0] res_data;
@@ -228,8 +235,7 @@ module sgr_doppler
   end
 
   sgr_doppler_compute #(
-    .NUM_BUFS (NUM_BUFS),
-    .BUF_BEATS(BUF_BEATS)
+    .NUM_BUFS(NUM_BUFS)
   ) u_compute (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -310,20 +316,21 @@ module sgr_doppler
   );
 
   // WRITE-BACK
-  logic  [ BUF_W-1:0] wb_ptr_q;
-  logic               wb_job_valid;
-  logic               wb_job_ready;
-  logic               wb_fire;
-  logic               wb_released;
-  logic  [ BUF_W-1:0] wb_released_buf;
-  logic               wb_rd_en;
-  logic  [ BUF_W-1:0] wb_rd_buf;
-  logic  [BEAT_W-1:0] wb_rd_addr;
-  beat_t              wb_rd_data;
-  logic               done_slot;
-  logic               done_plane;
-  logic               done_row;
-  logic               done_err;
+  logic  [  BUF_W-1:0] wb_ptr_q;
+  logic                wb_job_valid;
+  logic                wb_job_ready;
+  logic                wb_fire;
+  logic                wb_released;
+  logic  [  BUF_W-1:0] wb_released_buf;
+  logic                wb_rd_en;
+  logic  [  BUF_W-1:0] wb_rd_buf;
+  logic  [        1:0] wb_rd_pair;
+  logic  [WORD_AW-1:0] wb_rd_addr;
+  beat_t               wb_rd_data;
+  logic                done_slot;
+  logic                done_plane;
+  logic                done_row;
+  logic                done_err;
 
   assign wb_job_valid = (buf_state_q[wb_ptr_q] == BUF_OUT);
   assign wb_fire      = wb_job_valid && wb_job_ready;
@@ -352,6 +359,7 @@ module sgr_doppler
     .released_buf_o   (wb_released_buf),
     .rd_en_o          (wb_rd_en),
     .rd_buf_o         (wb_rd_buf),
+    .rd_pair_o        (wb_rd_pair),
     .rd_addr_o        (wb_rd_addr),
     .rd_data_i        (wb_rd_data),
     .pow_burst_valid_i(pow_burst_valid),
@@ -381,13 +389,14 @@ module sgr_doppler
   logic [NUM_BUFS-1:0] ecc_double;
 
   sgr_doppler_planes #(
-    .NUM_BUFS (NUM_BUFS),
-    .BUF_BEATS(BUF_BEATS)
+    .NUM_BUFS  (NUM_BUFS),
+    .BANK_WORDS(BANK_WORDS)
   ) u_planes (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .fill_wr_en_i  (fill_wr_en),
     .fill_wr_buf_i (fill_wr_buf),
+    .fill_wr_pair_i(fill_wr_pair),
     .fill_wr_addr_i(fill_wr_addr),
     .fill_wr_data_i(fill_wr_data),
     .cmp_rd_en_i   (cmp_rd_en),
@@ -402,6 +411,7 @@ module sgr_doppler
     .cmp_wr_data_i (cmp_wr_data),
     .wb_rd_en_i    (wb_rd_en),
     .wb_rd_buf_i   (wb_rd_buf),
+    .wb_rd_pair_i  (wb_rd_pair),
     .wb_rd_addr_i  (wb_rd_addr),
     .wb_rd_data_o  (wb_rd_data),
     .ecc_inject_i  (ecc_inject_i),

@@ -3,9 +3,12 @@ module sgr_doppler_compute
   import sgr_pkg::*;
 #(
   parameter  int unsigned NUM_BUFS  = 3,
-  parameter  int unsigned BUF_BEATS = LOOPS_MAX * NUM_VCH / 8,
   localparam int unsigned BUF_W     = $clog2(NUM_BUFS),
-  localparam int unsigned BEAT_W    = $clog2(BUF_BEATS),
+  localparam int unsigned NUM_BANKS = 6,
+  localparam int unsigned BANK_W    = $clog2(NUM_BANKS),
+  localparam int unsigned COLS      = NUM_RX / 2,         // words of a loop in one bank
+  localparam int unsigned COL_W     = $clog2(COLS),
+  localparam int unsigned WORD_AW   = LOOP_W + COL_W,
   localparam int unsigned WORD_W    = AXI_DATA_W / 2,
   localparam int unsigned LANES     = 4
 ) (
@@ -25,13 +28,13 @@ module sgr_doppler_compute
   // PLANE BUFFER PORTS
   output logic                 rd_en_o,
   output logic  [   BUF_W-1:0] rd_buf_o,
-  output logic                 rd_bank_o,
-  output logic  [  BEAT_W-1:0] rd_addr_o,
+  output logic  [  BANK_W-1:0] rd_bank_o,
+  output logic  [ WORD_AW-1:0] rd_addr_o,
   input  logic  [  WORD_W-1:0] rd_data_i,
   output logic                 wr_en_o,
   output logic  [   BUF_W-1:0] wr_buf_o,
-  output logic                 wr_bank_o,
-  output logic  [  BEAT_W-1:0] wr_addr_o,
+  output logic  [  BANK_W-1:0] wr_bank_o,
+  output logic  [ WORD_AW-1:0] wr_addr_o,
   output logic  [  WORD_W-1:0] wr_data_o,
   // DOPPLER WINDOW TABLE
   output logic                 dwin_rd_en_o,
@@ -55,7 +58,6 @@ module sgr_doppler_compute
 
   localparam int unsigned GROUPS = NUM_VCH / LANES;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned ROW_BEATS = NUM_VCH / 8;
   localparam int unsigned FEED_DEPTH = 6;
   localparam int unsigned CPLX_W = $bits(cplx_t);
   localparam int unsigned FEED_W = LANES * CPLX_W + 1;
@@ -77,7 +79,9 @@ module sgr_doppler_compute
   logic [                    15:0] tdm_step_q;
   logic [              LOOP_W-1:0] loop_q;
   logic [             GROUP_W-1:0] group_q;
-  logic [              BEAT_W-1:0] row_addr_q;
+  logic [              BANK_W-1:0] bank_q;
+  logic [               COL_W-1:0] col_q;
+  logic                            read_blocked;
   logic [              LOOP_W-1:0] loop_last;
   logic                            issue;
   logic                            issue_last;
@@ -103,7 +107,8 @@ module sgr_doppler_compute
       tdm_step_q  <= '0;
       loop_q      <= '0;
       group_q     <= '0;
-      row_addr_q  <= '0;
+      bank_q      <= '0;
+      col_q       <= '0;
     end else if (job_valid_i && job_ready_o) begin
       in_active_q <= 1'b1;
       in_buf_q    <= job_buf_i;
@@ -114,34 +119,41 @@ module sgr_doppler_compute
       tdm_step_q  <= job_tdm_step_i;
       loop_q      <= '0;
       group_q     <= '0;
-      row_addr_q  <= '0;
+      bank_q      <= '0;
+      col_q       <= '0;
     end else if (issue) begin
       if (loop_q == loop_last) begin
-        loop_q     <= '0;
-        group_q    <= group_q + 1'b1;
-        row_addr_q <= BEAT_W'(group_q + 1'b1) >> 1;
+        loop_q  <= '0;
+        group_q <= group_q + 1'b1;
+        if (bank_q == BANK_W'(NUM_BANKS - 1)) begin
+          bank_q <= '0;
+          col_q  <= col_q + 1'b1;
+        end else begin
+          bank_q <= bank_q + 1'b1;
+        end
         if (issue_last) begin
           in_active_q <= 1'b0;
         end
       end else begin
-        loop_q     <= loop_q + 1'b1;
-        row_addr_q <= row_addr_q + BEAT_W'(ROW_BEATS);
+        loop_q <= loop_q + 1'b1;
       end
     end
   end
 
   // Reads are issued only against free feed entries, so the read and window
-  // stages never stall.
+  // stages never stall. A read also yields to a result write into the same
+  // bank, because the banks have one port and the lanes cannot wait.
   logic word_valid_q;
   logic mul_valid_q;
 
-  assign issue = in_active_q && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
+  assign read_blocked = wr_en_o && (wr_buf_o == in_buf_q) && (wr_bank_o == bank_q);
+  assign issue = in_active_q && !read_blocked && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
       32'(word_valid_q) + 32'(mul_valid_q) < FEED_DEPTH);
 
   assign rd_en_o = issue;
   assign rd_buf_o = in_buf_q;
-  assign rd_bank_o = group_q[0];
-  assign rd_addr_o = row_addr_q;
+  assign rd_bank_o = bank_q;
+  assign rd_addr_o = {loop_q, col_q};
   assign dwin_rd_en_o = issue;
   assign dwin_bank_o = dwin_bank_q;
   assign dwin_addr_o = loop_q;
@@ -346,6 +358,8 @@ module sgr_doppler_compute
 
   // OUTPUT SIDE
   logic [GROUP_W-1:0] out_group_q;
+  logic [ BANK_W-1:0] out_bank_q;
+  logic [  COL_W-1:0] out_col_q;
   logic               out_fire;
   logic               out_plane_last;
 
@@ -356,8 +370,22 @@ module sgr_doppler_compute
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_group_q <= '0;
+      out_bank_q  <= '0;
+      out_col_q   <= '0;
     end else if (out_fire && lane_out_last[0]) begin
-      out_group_q <= out_plane_last ? '0 : out_group_q + 1'b1;
+      if (out_plane_last) begin
+        out_group_q <= '0;
+        out_bank_q  <= '0;
+        out_col_q   <= '0;
+      end else begin
+        out_group_q <= out_group_q + 1'b1;
+        if (out_bank_q == BANK_W'(NUM_BANKS - 1)) begin
+          out_bank_q <= '0;
+          out_col_q  <= out_col_q + 1'b1;
+        end else begin
+          out_bank_q <= out_bank_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -366,6 +394,8 @@ module sgr_doppler_compute
   cplx_t  [  LANES-1:0] res_data_q;
   logic   [ LOOP_W-1:0] res_bin_q;
   logic   [GROUP_W-1:0] res_group_q;
+  logic   [ BANK_W-1:0] res_bank_q;
+  logic   [  COL_W-1:0] res_col_q;
   logic                 res_last_q;
   logic                 res_ovf_q;
   plane_t               res_plane_q;
@@ -385,6 +415,8 @@ module sgr_doppler_compute
       res_data_q  <= lane_out_data;
       res_bin_q   <= lane_out_index[0];
       res_group_q <= out_group_q;
+      res_bank_q  <= out_bank_q;
+      res_col_q   <= out_col_q;
       res_last_q  <= out_plane_last;
       res_plane_q <= plane;
     end
@@ -406,7 +438,8 @@ module sgr_doppler_compute
     logic [GROUP_W-1:0] group;
     logic               last;
     plane_t             plane;
-    logic [BEAT_W-1:0]  addr;
+    logic [BANK_W-1:0]  bank;
+    logic [WORD_AW-1:0] addr;
   } side_t;
 
   logic        [    TDM_STAGES:1]            side_valid_q;
@@ -423,11 +456,13 @@ module sgr_doppler_compute
   logic        [       LANES-1:0]            product_clip;
 
   assign slot = TX_W'(res_group_q >> SLOT_SHIFT);
-  assign signed_bin = res_bin_q[l_log2_q-1] ? $signed(
-      {1'b0, res_bin_q}
-  ) - (1 <<< l_log2_q) : $signed(
-      {1'b0, res_bin_q}
-  );
+  // Signed bin ds, d - L for the upper half
+  always_comb begin
+    signed_bin = $signed({1'b0, res_bin_q});
+    if (res_bin_q[l_log2_q-1]) begin
+      signed_bin = signed_bin - $signed((LOOP_W + 1)'(1) << l_log2_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,7 +477,8 @@ module sgr_doppler_compute
     side_q[1].group <= res_group_q;
     side_q[1].last  <= res_last_q;
     side_q[1].plane <= res_plane_q;
-    side_q[1].addr  <= BEAT_W'(res_bin_q * ROW_BEATS) + BEAT_W'(res_group_q >> 1);
+    side_q[1].bank  <= res_bank_q;
+    side_q[1].addr  <= {res_bin_q, res_col_q};
     for (int k = 2; k <= TDM_STAGES; k++) begin
       side_q[k] <= side_q[k-1];
     end
@@ -497,7 +533,7 @@ module sgr_doppler_compute
   // IN-PLACE WRITE
   assign wr_en_o = tdm_valid;
   assign wr_buf_o = tdm_side.plane.buf_idx;
-  assign wr_bank_o = tdm_side.group[0];
+  assign wr_bank_o = tdm_side.bank;
   assign wr_addr_o = tdm_side.addr;
   assign wr_data_o = product;
 
@@ -524,7 +560,7 @@ module sgr_doppler_compute
       !plane_valid && !res_valid_q && (side_valid_q == '0);
 
   // CHECKS
-  `SGR_ASSERT_INIT(groups_even, GROUPS % 2 == 0 && NUM_VCH % 8 == 0)
+  `SGR_ASSERT_INIT(groups_banked, GROUPS == NUM_BANKS * COLS && COLS == (1 << COL_W))
   `SGR_ASSERT(feed_never_full, mul_valid_q |-> feed_in_ready)
   `SGR_ASSERT(lanes_take_together, lane_in_ready == {LANES{lane_in_ready[0]}})
   `SGR_ASSERT(lanes_give_together, lane_out_valid == {LANES{lane_out_valid[0]}})
@@ -533,5 +569,6 @@ module sgr_doppler_compute
       lane_out_valid[0] |-> lane_out_index == {LANES{lane_out_index[0]}} && lane_out_last == {LANES{lane_out_last[0]}})
   `SGR_ASSERT(output_has_plane, lane_out_valid[0] |-> plane_valid)
   `SGR_ASSERT(job_handshake_held, job_valid_i && !job_ready_o |=> job_valid_i)
+  `SGR_COVER(read_yields_to_write, in_active_q && read_blocked)
 
 endmodule

@@ -4,6 +4,7 @@ module sgr_doppler_fill
 #(
   parameter  int unsigned NUM_BUFS = 3,
   parameter  int unsigned BEAT_W   = 13,  // beat address inside a plane buffer
+  parameter  int unsigned WORD_AW  = 11,  // word address inside a bank
   localparam int unsigned BUF_W    = $clog2(NUM_BUFS),
   localparam int unsigned COUNT_W  = BEAT_W + 1
 ) (
@@ -24,7 +25,8 @@ module sgr_doppler_fill
   // PLANE BUFFER WRITES
   output logic                    buf_wr_en_o,
   output logic     [   BUF_W-1:0] buf_wr_buf_o,
-  output logic     [  BEAT_W-1:0] buf_wr_addr_o,
+  output logic     [         1:0] buf_wr_pair_o,
+  output logic     [ WORD_AW-1:0] buf_wr_addr_o,
   output beat_t                   buf_wr_data_o,
   // COMPLETION
   output logic     [NUM_BUFS-1:0] done_o,
@@ -82,11 +84,28 @@ module sgr_doppler_fill
   end
 
   // RESPONSE REGISTER
-  logic               resp_valid_q;
-  logic  [ BUF_W-1:0] resp_buf_q;
-  logic  [BEAT_W-1:0] resp_beat_q;
-  logic               resp_err_q;
-  beat_t              resp_data_q;
+  // Beat b of a plane goes to bank pair b mod 3, word b / 3. The quotient is
+  // a multiply by the reciprocal of three, exact for every 16-bit b.
+  localparam int unsigned RECIP_SHIFT = 17;
+  localparam int unsigned RECIP_THIRD = 43691;  // ceil(2^17 / 3)
+  localparam int unsigned PRODUCT_W = DEST_W + RECIP_SHIFT;
+
+  logic [   BEAT_W-1:0] resp_beat;
+  logic [PRODUCT_W-1:0] third_product;
+  logic [  WORD_AW-1:0] resp_word;
+  logic [          1:0] resp_pair;
+
+  assign resp_beat = rd_resp_i.dest[BEAT_W-1:0];
+  assign third_product = PRODUCT_W'(resp_beat) * PRODUCT_W'(RECIP_THIRD);
+  assign resp_word = WORD_AW'(third_product >> RECIP_SHIFT);
+  assign resp_pair = 2'(resp_beat - BEAT_W'(3 * 32'(resp_word)));
+
+  logic                resp_valid_q;
+  logic  [  BUF_W-1:0] resp_buf_q;
+  logic  [        1:0] resp_pair_q;
+  logic  [WORD_AW-1:0] resp_word_q;
+  logic                resp_err_q;
+  beat_t               resp_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,14 +120,16 @@ module sgr_doppler_fill
   always_ff @(posedge clk_i) begin
     if (rd_resp_valid_i) begin
       resp_buf_q  <= rd_resp_i.dest[BEAT_W+:BUF_W];
-      resp_beat_q <= rd_resp_i.dest[BEAT_W-1:0];
+      resp_pair_q <= resp_pair;
+      resp_word_q <= resp_word;
       resp_data_q <= rd_resp_i.data;
     end
   end
 
   assign buf_wr_en_o   = resp_valid_q;
   assign buf_wr_buf_o  = resp_buf_q;
-  assign buf_wr_addr_o = resp_beat_q;
+  assign buf_wr_pair_o = resp_pair_q;
+  assign buf_wr_addr_o = resp_word_q;
   assign buf_wr_data_o = resp_data_q;
   assign err_o         = resp_err_q;
   assign err_buf_o     = resp_buf_q;
@@ -150,6 +171,9 @@ module sgr_doppler_fill
 
   // CHECKS
   `SGR_ASSERT_INIT(dest_fits, BUF_W + BEAT_W <= DEST_W)
+  `SGR_ASSERT(
+      third_exact,
+      rd_resp_valid_i |-> resp_pair < 2'd3 && 32'(resp_word) * 3 + 32'(resp_pair) == 32'(resp_beat))
   `SGR_ASSERT_KNOWN(req_valid_known, rd_req_valid_o)
   `SGR_ASSERT_KNOWN(resp_valid_known, rd_resp_valid_i)
   `SGR_ASSERT(req_held, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o))

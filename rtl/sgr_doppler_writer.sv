@@ -6,7 +6,8 @@ module sgr_doppler_writer
   parameter  int unsigned BUF_BEATS = LOOPS_MAX * NUM_VCH / 8,
   localparam int unsigned BUF_W     = $clog2(NUM_BUFS),
   localparam int unsigned BEAT_W    = $clog2(BUF_BEATS),
-  localparam int unsigned COUNT_W   = BEAT_W + 1
+  localparam int unsigned COUNT_W   = BEAT_W + 1,
+  localparam int unsigned WORD_AW   = $clog2(BUF_BEATS / 3)
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -22,7 +23,8 @@ module sgr_doppler_writer
   // PLANE BUFFER READS
   output logic                      rd_en_o,
   output logic    [      BUF_W-1:0] rd_buf_o,
-  output logic    [     BEAT_W-1:0] rd_addr_o,
+  output logic    [            1:0] rd_pair_o,
+  output logic    [    WORD_AW-1:0] rd_addr_o,
   input  beat_t                     rd_data_i,
   // POWER ROWS
   input  logic                      pow_burst_valid_i,
@@ -105,6 +107,27 @@ module sgr_doppler_writer
   assign issue_last = (beat_q + 1'b1 == beats_q);
   assign issue_burst_end = (beat_q[$clog2(MAX_BURST)-1:0] == '1);
 
+  // Beat b sits in bank pair b mod 3 at word b / 3, kept in counters
+  logic [        1:0] pair_q;
+  logic [WORD_AW-1:0] word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= '0;
+      word_q <= '0;
+    end else if (job_valid_i && job_ready_o) begin
+      pair_q <= '0;
+      word_q <= '0;
+    end else if (issue) begin
+      if (pair_q == 2'd2) begin
+        pair_q <= '0;
+        word_q <= word_q + 1'b1;
+      end else begin
+        pair_q <= pair_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
@@ -133,7 +156,8 @@ module sgr_doppler_writer
 
   assign rd_en_o   = issue;
   assign rd_buf_o  = buf_q;
-  assign rd_addr_o = BEAT_W'(beat_q);
+  assign rd_pair_o = pair_q;
+  assign rd_addr_o = word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

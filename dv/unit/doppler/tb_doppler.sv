@@ -99,6 +99,8 @@ module tb_doppler;
   int unsigned max_cycles = 3_000_000;
   int unsigned reset_at = 0;  // cycle of a reset in mid-traffic
   bit inject_err = 1'b0;
+  bit ecc_single_all = 1'b0;  // one flipped bit in every plane buffer word written
+  bit ecc_double_first = 1'b0;  // two flipped check bits in the first word written
   int errors = 0;
 
   // FRAMES AND MEMORY
@@ -600,6 +602,7 @@ module tb_doppler;
             want = '0;
             want.doppler_overflow = f_ovf[f];
             want.axi_error = f_axi[f];
+            want.ecc_double = ecc_double_first && (f == 0);
             frame_complete[f] = 1'b1;
             frame_end_cycle[f] = cycle;
             if (want != '0 && (!(err_seen[f] || err_valid) || (err_valid ? err_flags : err_got[f]) != want)) begin
@@ -615,6 +618,46 @@ module tb_doppler;
       end
     end
   end
+
+  // PLANE BUFFER ECC
+  // The single error sits in a data bit and must be corrected on every read,
+  // and the double error sits in two check bits, so the data stay exact and
+  // only the flag of the first frame is raised.
+  longint unsigned ecc_corrected = 0;
+  longint unsigned ecc_uncorrectable = 0;
+  longint unsigned ecc_injected = 0;
+  longint unsigned bank_yields = 0;
+  longint unsigned first_read_cycle = 0;
+  longint unsigned first_write_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ecc_corrected += ecc_event.corrected;
+      ecc_uncorrectable += ecc_event.uncorrectable;
+      ecc_injected += ecc_event.injected;
+      if (ecc_double_first && ecc_event.injected) ecc_inject.armed <= 1'b0;
+      if (u_dut.u_compute.in_active_q && u_dut.u_compute.read_blocked) bank_yields++;
+      if (u_dut.cmp_rd_en && first_read_cycle == 0) first_read_cycle = cycle;
+      if (u_dut.cmp_wr_en && first_write_cycle == 0) first_write_cycle = cycle;
+    end
+  end
+
+  task automatic check_ecc();
+    $display("plane buffer ECC: %0d injections, %0d corrected reads, %0d uncorrectable reads",
+             ecc_injected, ecc_corrected, ecc_uncorrectable);
+    $display("compute reads that yielded to a result write in the same bank: %0d", bank_yields);
+    $display("first compute write %0d cycles after the first compute read",
+             first_write_cycle - first_read_cycle);
+    if (ecc_single_all && (ecc_corrected == 0 || ecc_uncorrectable != 0)) begin
+      fail("single errors were not all corrected");
+    end
+    if (ecc_double_first && (ecc_injected != 1 || ecc_uncorrectable == 0)) begin
+      fail("the double error was not injected once and detected");
+    end
+    if (!ecc_single_all && !ecc_double_first && (ecc_corrected != 0 || ecc_uncorrectable != 0)) begin
+      fail("ECC events without an injection");
+    end
+  endtask
 
   // RESULTS
   task automatic check_memory();
@@ -735,6 +778,8 @@ module tb_doppler;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
     inject_err = $test$plusargs("inject_err");
+    ecc_single_all = $test$plusargs("ecc_single_all");
+    ecc_double_first = $test$plusargs("ecc_double_first");
     void'($urandom(seed));
 
     // Reset falls before the first clock edge, so every flop starts from its
@@ -755,6 +800,17 @@ module tb_doppler;
     pow_ready = 1'b0;
     dwin_data = '0;
     ecc_inject = '0;
+    if (ecc_single_all) begin
+      ecc_inject.armed = 1'b1;
+      ecc_inject.continuous = 1'b1;
+      ecc_inject.bit_a = 8'd77;
+    end
+    if (ecc_double_first) begin
+      ecc_inject.armed = 1'b1;
+      ecc_inject.two_bits = 1'b1;
+      ecc_inject.bit_a = 8'd128;
+      ecc_inject.bit_b = 8'd133;
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -794,6 +850,7 @@ module tb_doppler;
     end
 
     check_memory();
+    check_ecc();
     dump_results();
     report_timing();
     $display(

@@ -2,12 +2,12 @@ module tb_doppler_planes;
   import sgr_pkg::*;
 
   localparam int unsigned NUM_BUFS = 3;
-  localparam int unsigned BUF_BEATS = LOOPS_MAX * NUM_VCH / 8;
+  localparam int unsigned BANK_WORDS = LOOPS_MAX * NUM_RX / 2;
   localparam int unsigned BUF_W = $clog2(NUM_BUFS);
-  localparam int unsigned BEAT_W = $clog2(BUF_BEATS);
+  localparam int unsigned WORD_AW = $clog2(BANK_WORDS);
   localparam int unsigned WORD_W = AXI_DATA_W / 2;
   localparam int unsigned CODE_W = WORD_W + 9;
-  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_BANKS = 6;
   localparam int unsigned ROLE_CYCLES = 3000;  // cycles before the buffers change roles
 
   typedef logic [WORD_W-1:0] word_t;
@@ -25,34 +25,37 @@ module tb_doppler_planes;
   // DUT
   logic                       fill_wr_en;
   logic        [   BUF_W-1:0] fill_wr_buf;
-  logic        [  BEAT_W-1:0] fill_wr_addr;
+  logic        [         1:0] fill_wr_pair;
+  logic        [ WORD_AW-1:0] fill_wr_addr;
   beat_t                      fill_wr_data;
   logic                       cmp_rd_en;
   logic        [   BUF_W-1:0] cmp_rd_buf;
-  logic                       cmp_rd_bank;
-  logic        [  BEAT_W-1:0] cmp_rd_addr;
+  logic        [         2:0] cmp_rd_bank;
+  logic        [ WORD_AW-1:0] cmp_rd_addr;
   word_t                      cmp_rd_data;
   logic                       cmp_wr_en;
   logic        [   BUF_W-1:0] cmp_wr_buf;
-  logic                       cmp_wr_bank;
-  logic        [  BEAT_W-1:0] cmp_wr_addr;
+  logic        [         2:0] cmp_wr_bank;
+  logic        [ WORD_AW-1:0] cmp_wr_addr;
   word_t                      cmp_wr_data;
   logic                       wb_rd_en;
   logic        [   BUF_W-1:0] wb_rd_buf;
-  logic        [  BEAT_W-1:0] wb_rd_addr;
+  logic        [         1:0] wb_rd_pair;
+  logic        [ WORD_AW-1:0] wb_rd_addr;
   beat_t                      wb_rd_data;
   ecc_inject_t                ecc_inject;
   ecc_event_t                 ecc_event;
   logic        [NUM_BUFS-1:0] ecc_double;
 
   sgr_doppler_planes #(
-    .NUM_BUFS (NUM_BUFS),
-    .BUF_BEATS(BUF_BEATS)
+    .NUM_BUFS  (NUM_BUFS),
+    .BANK_WORDS(BANK_WORDS)
   ) u_dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .fill_wr_en_i  (fill_wr_en),
     .fill_wr_buf_i (fill_wr_buf),
+    .fill_wr_pair_i(fill_wr_pair),
     .fill_wr_addr_i(fill_wr_addr),
     .fill_wr_data_i(fill_wr_data),
     .cmp_rd_en_i   (cmp_rd_en),
@@ -67,6 +70,7 @@ module tb_doppler_planes;
     .cmp_wr_data_i (cmp_wr_data),
     .wb_rd_en_i    (wb_rd_en),
     .wb_rd_buf_i   (wb_rd_buf),
+    .wb_rd_pair_i  (wb_rd_pair),
     .wb_rd_addr_i  (wb_rd_addr),
     .wb_rd_data_o  (wb_rd_data),
     .ecc_inject_i  (ecc_inject),
@@ -248,8 +252,8 @@ module tb_doppler_planes;
       wr_bank = (rd_bank + urand(1, NUM_BANKS - 1)) % NUM_BANKS;
       cmp_rd_en   <= 1'b1;
       cmp_rd_buf  <= BUF_W'(role_cmp);
-      cmp_rd_bank <= rd_bank[0];
-      cmp_rd_addr <= BEAT_W'(k & 64'hffffff);
+      cmp_rd_bank <= 3'(rd_bank);
+      cmp_rd_addr <= WORD_AW'(k & 64'hffffff);
       expect_read(now, 0, k, role_cmp);
     end
     cmp_target = 1'b0;
@@ -257,12 +261,12 @@ module tb_doppler_planes;
       word_t data;
       int unsigned addr;
       data = random_word();
-      addr = urand(0, BUF_BEATS - 1);
+      addr = urand(0, BANK_WORDS - 1);
       cmp_target = inject_on;
       cmp_wr_en   <= 1'b1;
       cmp_wr_buf  <= BUF_W'(role_cmp);
-      cmp_wr_bank <= wr_bank[0];
-      cmp_wr_addr <= BEAT_W'(addr);
+      cmp_wr_bank <= 3'(wr_bank);
+      cmp_wr_addr <= WORD_AW'(addr);
       cmp_wr_data <= data;
       store(role_cmp, wr_bank, addr, data, cmp_target ? flip : '0);
     end
@@ -273,15 +277,18 @@ module tb_doppler_planes;
     if (chance(50)) begin
       beat_t data;
       int unsigned addr;
-      addr = urand(0, BUF_BEATS - 1);
+      int unsigned pair;
+      addr = urand(0, BANK_WORDS - 1);
+      pair = urand(0, 2);
       data = {random_word(), random_word()};
       fill_target = inject_on && (inject_continuous || !cmp_target);
       fill_wr_en   <= 1'b1;
       fill_wr_buf  <= BUF_W'(role_fill);
-      fill_wr_addr <= BEAT_W'(addr);
+      fill_wr_pair <= 2'(pair);
+      fill_wr_addr <= WORD_AW'(addr);
       fill_wr_data <= data;
-      store(role_fill, 0, addr, data[WORD_W-1:0], fill_target ? flip : '0);
-      store(role_fill, 1, addr, data[2*WORD_W-1:WORD_W],
+      store(role_fill, 2 * pair, addr, data[WORD_W-1:0], fill_target ? flip : '0);
+      store(role_fill, 2 * pair + 1, addr, data[2*WORD_W-1:WORD_W],
             (fill_target && inject_continuous) ? flip : '0);
     end
     if (cmp_target || fill_target) begin
@@ -296,18 +303,21 @@ module tb_doppler_planes;
     if (written[role_wb].size() != 0 && chance(70)) begin
       longint unsigned k;
       int unsigned addr;
+      int unsigned pair;
       k = written[role_wb][$urandom%written[role_wb].size()];
       addr = int'(k & 64'hffffff);
+      pair = int'((k >> 25) & 64'h3);
       if (shadow_data.exists(
-              key(role_wb, 0, addr)
+              key(role_wb, 2 * pair, addr)
           ) && shadow_data.exists(
-              key(role_wb, 1, addr)
+              key(role_wb, 2 * pair + 1, addr)
           )) begin
         wb_rd_en   <= 1'b1;
         wb_rd_buf  <= BUF_W'(role_wb);
-        wb_rd_addr <= BEAT_W'(addr);
-        expect_read(now, 1, key(role_wb, 0, addr), role_wb);
-        expect_read(now, 2, key(role_wb, 1, addr), role_wb);
+        wb_rd_pair <= 2'(pair);
+        wb_rd_addr <= WORD_AW'(addr);
+        expect_read(now, 1, key(role_wb, 2 * pair, addr), role_wb);
+        expect_read(now, 2, key(role_wb, 2 * pair + 1, addr), role_wb);
       end
     end
     shift_pending(now);

@@ -1,0 +1,4 @@
+// pre: python3 $ROOT/dv/unit/doppler/gen_doppler_vectors.py --out $BUILD --vch 192 --seed 91 --frame 2,6,0x3f,5,0,10000 --frame 2,5,0x1f,4,1,6000
+// plusargs: +vectors=$BUILD +seed=91 +ecc_single_all +max_cycles=300000
+--top-module tb_doppler
+dv/unit/doppler/tb_doppler.sv
