@@ -29,12 +29,13 @@ def frame_spec(text):
     return fields
 
 
-def window_tables(rng, frames):
-    """Bank 0 is a Hann window for the first frame that uses it, bank 1 is
-    random and goes above a gain of one, so the window can clip."""
+def window_tables(rng, frames, rectangular):
+    """Bank 0 is a Hann window for the first frame that uses it, or a gain of
+    one throughout, bank 1 is random and goes above a gain of one, so the
+    window can clip."""
     bank0 = np.full(LOOPS_MAX, 32768, dtype=np.int64)
     hann_loops = [1 << f[1] for f in frames if f[4] == 0]
-    if hann_loops:
+    if hann_loops and not rectangular:
         bank0[:hann_loops[0]] = hann_window(hann_loops[0])
     bank1 = rng.integers(0, 65536, LOOPS_MAX)
     return bank0, bank1
@@ -56,6 +57,15 @@ def samples(rng, n, loops, vch, amplitude):
     re = np.clip(np.round(re), -32768, 32767).astype(np.int64)
     im = np.clip(np.round(im), -32768, 32767).astype(np.int64)
     return re, im
+
+
+def tone(n, loops, vch, amplitude, bin_index):
+    """One noise-free tone in Doppler bin bin_index at 45 degrees, every channel."""
+    loop = np.arange(loops)[None, :, None]
+    arg = 2 * np.pi * bin_index * loop / loops + np.pi / 4
+    re = np.broadcast_to(np.round(amplitude * np.cos(arg)), (n, loops, vch))
+    im = np.broadcast_to(np.round(amplitude * np.sin(arg)), (n, loops, vch))
+    return re.astype(np.int64), im.astype(np.int64)
 
 
 def beats(re, im):
@@ -95,11 +105,16 @@ def main():
     parser.add_argument("--frame", type=frame_spec, action="append", required=True,
                         help="n_log2,l_log2,doppler_scale,power_shift,dwin_bank,amplitude"
                              "[,tdm_step], the last field turning TDM-MIMO correction on")
+    parser.add_argument("--tone", type=int,
+                        help="a single tone in this Doppler bin instead of targets and noise, "
+                             "with a rectangular window in bank 0")
+    parser.add_argument("--correction-clips", action="store_true",
+                        help="fail unless the TDM-MIMO correction clips and the transform does not")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     args.out.mkdir(parents=True, exist_ok=True)
-    tables = window_tables(rng, args.frame)
+    tables = window_tables(rng, args.frame, args.tone is not None)
     slot_frames = [0, 0]
 
     with open(args.out / "frames.txt", "w") as frames, \
@@ -115,13 +130,19 @@ def main():
             power_base = POWER_BASE[slot] + slot_frames[slot] * SLOT_STRIDE
             slot_frames[slot] += 1
 
-            re, im = samples(rng, n, loops, args.vch, amplitude)
+            if args.tone is None:
+                re, im = samples(rng, n, loops, args.vch, amplitude)
+            else:
+                re, im = tone(n, loops, args.vch, amplitude, args.tone)
             dop_re, dop_im, overflow = doppler(re, im, l_log2, scale, tables[bank])
+            clipped = False
             if tdm_en:
                 from sgr_model.stages import tdm_correct
                 profile = Profile(l_log2=l_log2, tdm_en=1, tdm_step=tdm_step)
                 dop_re, dop_im, clipped = tdm_correct(dop_re, dop_im, profile, NUM_TX,
                                                       args.vch // NUM_TX)
+                if args.correction_clips and (overflow or not clipped):
+                    sys.exit(f"frame {number}: transform clip {overflow}, correction clip {clipped}")
                 overflow = overflow or clipped
             power = power_map(dop_re, dop_im, shift)
 
