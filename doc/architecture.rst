@@ -99,6 +99,36 @@ Back end
 
 The Doppler engine rotates three plane buffers through fill, compute and write-back. Compute reads row ``l`` for four channels at once, so four FFT lanes run in lockstep without a transpose, and writes each result back in place at row ``d``, which it has already read. The four lanes emit the same bin in the same cycle, so the power accumulator adds four squared magnitudes into one entry, and the same entry comes back only every ``L`` cycles. After the last channel group the row is scaled, saturated, written to the power map and handed to CFAR. The engine publishes a watermark, the count of leading planes whose write-back and power row have all returned their B responses.
 
+Every plane buffer is split into six single-port banks, so that no large array needs a second port. A word holds four samples, the four virtual channels ``4g`` to ``4g+3`` of one channel group ``g`` in one loop (or bin), and nine SECDED check bits above them, 137 bits in all. Group ``g`` lives in bank ``g mod 6`` at word ``l * NUM_RX / 2 + g / 6``, which is a plain concatenation because ``NUM_VCH / 4`` is always a multiple of six and ``NUM_RX / 2`` a power of two. A bank holds ``LOOPS_MAX * NUM_RX / 2`` words (2,048 in the default build).
+
+The three buffers rotate through fill, compute and write-back, and a buffer is in one phase at a time, so each phase has its buffer's six banks to itself:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - accesses per cycle
+     - banks
+   * - fill
+     - one 256-bit beat written (groups ``2j`` and ``2j+1`` of a loop)
+     - banks ``2(j mod 3)`` and ``2(j mod 3) + 1``, word ``b / 3`` for beat ``b`` of the plane
+   * - compute
+     - one word read (group ``g``, loop ``l``) and one result word written (group ``g'``, bin ``d``)
+     - banks ``g mod 6`` and ``g' mod 6``
+   * - write-back
+     - one beat read
+     - the same bank pair as the fill of that beat
+
+Fill beats return in any order, so the fill turns the beat index into the bank pair and word with a constant multiply by the reciprocal of three (``word = (b * 43691) >> 17``, exact for every 16-bit ``b`` and checked by an assertion), never a divider. Compute and write-back walk their words in order and keep the bank and word in counters.
+
+Compute reads and writes the same buffer in one cycle. The first result of group ``g`` is written ``L + 37`` cycles after its first read, so the group being written trails the group being read by one to three groups and never sits in the same bank. The read still yields to the write if both name the same bank, because the lanes cannot be stalled. A cover point marks those cycles, and the unit testbench counts them (none so far). When compute moves on to the next plane its reads go to the next buffer while the last results of the previous plane are still written into their own buffer.
+
+Reads take two cycles. The RAM output passes the buffer select into a code register, and the decoders sit behind it (one for the compute word and two for the write-back beat). A single-bit error is corrected on the way out. A double error passes the word on as read, so the frame completes, and sets ``ecc_double`` in the error flags of the frame that owns the buffer. Three encoders sit in front of the banks (two for the fill beat and one for the compute word). Error injection flips bits of the encoder output. An armed injection goes into one word, the compute word ahead of the low word of a fill beat, and then waits for control to disarm it. A continuous injection goes into every word written. The event port reports, per cycle, the number of corrected and of uncorrectable reads and the address of one uncorrectable word as ``{buffer, bank, word}`` (2, 3 and 15 bits).
+
+No RAM is cleared by a reset. A reset in mid-plane returns every buffer to FREE and every counter to its start, and a write that meets the reset edge may or may not land. Compute and write-back only read words that the fill of their own plane has written, so stale words and their check bits are never read after a reset, and no false ECC error can come from them.
+
+The default build uses 18 banks of 2,048 x 137 bits. The RAM wrapper maps each onto four ``fakeram7_2048x39`` macros (156 bits, 19 of them unused), which makes 72 macros for the three buffers.
+
 CFAR keeps the power rows it needs in a row memory of 42 slots with one bank per slot. A bank holds one row as 128 words of 64 bits, cell ``2w`` in the low half of word ``w`` and cell ``2w+1`` in the high half. Rows take the slots in turn and carry on across frame boundaries. Deciding row ``r`` needs rows ``r - M`` to ``r + M`` with ``M = max(Gr + Tr, 1)``, at most 41 rows, so the 42nd slot takes the arriving row while ``r`` is decided. A cell is accepted only when its slot holds no row that a decision still needs, otherwise ``pow_ready_o`` is low. Row ``r`` is started once rows up to ``min(r + M, N - 1)`` are complete.
 
 The writer pairs an even cell with the odd cell after it and writes the word in one cycle. All banks share one read address register, and each bank has its own read enable register, so the row memory has two kinds of read:
@@ -158,7 +188,7 @@ Memories
      - 2 tiles x 4 banks of 64-bit words, single port
      - 64-bit word
    * - plane buffer
-     - 3 buffers x 2 banks of 128-bit words, ``LOOPS_MAX * NUM_VCH`` samples each, 1R1W
+     - 3 buffers x 6 banks x ``LOOPS_MAX * NUM_RX / 2`` words of 137 bits, single port
      - 128-bit word
    * - FFT delay lines
      - per lane, up to ``RANGE_MAX / 2`` samples in the first stage
@@ -173,7 +203,7 @@ Memories
      - range window, Doppler window, calibration, channel map, two banks each, single port
      - none
 
-The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a four-entry queue, so a read is issued only against a free queue entry and the rate is kept. The plane buffer's ECC is not built yet (see the known issues).
+The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a four-entry queue, so a read is issued only against a free queue entry and the rate is kept. The plane buffers encode and decode as described under "Back end".
 
 Budgets
 -------

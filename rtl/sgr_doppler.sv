@@ -40,7 +40,10 @@ module sgr_doppler
   // FRAME ERRORS
   output logic                     err_valid_o,
   output logic                     err_slot_o,
-  output err_flags_t               err_flags_o
+  output err_flags_t               err_flags_o,
+  // PLANE BUFFER ECC
+  input  ecc_inject_t              ecc_inject_i,
+  output ecc_event_t               ecc_event_o
 );
 
   `include "sgr_assert.svh"
@@ -54,6 +57,10 @@ module sgr_doppler
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned WORD_W = AXI_DATA_W / 2;
   localparam int unsigned LANES = 4;
+  localparam int unsigned NUM_BANKS = 6;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned BANK_WORDS = LOOPS_MAX * NUM_RX / 2;
+  localparam int unsigned WORD_AW = $clog2(BANK_WORDS);
 
   typedef enum logic [2:0] {
     BUF_FREE,
@@ -144,7 +151,8 @@ module sgr_doppler
   // PLANE FILL
   logic                 fill_wr_en;
   logic  [   BUF_W-1:0] fill_wr_buf;
-  logic  [  BEAT_W-1:0] fill_wr_addr;
+  logic  [         1:0] fill_wr_pair;
+  logic  [ WORD_AW-1:0] fill_wr_addr;
   beat_t                fill_wr_data;
   logic  [NUM_BUFS-1:0] fill_done;
   logic                 fill_err;
@@ -152,7 +160,8 @@ module sgr_doppler
 
   sgr_doppler_fill #(
     .NUM_BUFS(NUM_BUFS),
-    .BEAT_W  (BEAT_W)
+    .BEAT_W  (BEAT_W),
+    .WORD_AW (WORD_AW)
   ) u_fill (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -168,6 +177,7 @@ module sgr_doppler
     .rd_resp_i      (rd_resp_i),
     .buf_wr_en_o    (fill_wr_en),
     .buf_wr_buf_o   (fill_wr_buf),
+    .buf_wr_pair_o  (fill_wr_pair),
     .buf_wr_addr_o  (fill_wr_addr),
     .buf_wr_data_o  (fill_wr_data),
     .done_o         (fill_done),
@@ -178,36 +188,35 @@ module sgr_doppler
   // COMPUTE
   // The first plane of a frame waits for the lanes to empty, because the
   // lanes take their size and scaling from the plane that enters them.
-  logic  [ BUF_W-1:0] cmp_ptr_q;
-  logic               half_ptr_q;
-  logic  [       1:0] half_free;
-  logic               cmp_idle;
-  logic               cmp_job_valid;
-  logic               cmp_job_ready;
-  logic               cmp_fire;
-  logic               cmp_slot;
-  logic               cmp_first;
+  logic  [   BUF_W-1:0] cmp_ptr_q;
+  logic                 half_ptr_q;
+  logic  [         1:0] half_free;
+  logic                 cmp_idle;
+  logic                 cmp_job_valid;
+  logic                 cmp_job_ready;
+  logic                 cmp_fire;
+  logic                 cmp_slot;
+  logic                 cmp_first;
 
-  logic               cmp_rd_en;
-  logic  [ BUF_W-1:0] cmp_rd_buf;
-  logic               cmp_rd_bank;
-  logic  [BEAT_W-1:0] cmp_rd_addr;
-  logic  [WORD_W-1:0] cmp_rd_data;
-  logic               cmp_wr_en;
-  logic  [ BUF_W-1:0] cmp_wr_buf;
-  logic               cmp_wr_bank;
-  logic  [BEAT_W-1:0] cmp_wr_addr;
-  logic  [WORD_W-1:0] cmp_wr_data;
-  logic               res_valid;
-  cplx_t [ LANES-1:0] res_data;
-  logic  [LOOP_W-1:0] res_bin;
-  logic               res_first;
-  logic               res_last;
-  logic               res_half;
-  logic               cmp_done;
-  logic  [ BUF_W-1:0] cmp_done_buf;
-  logic               cmp_ovf;
-  logic  [ BUF_W-1:0] cmp_ovf_buf;
+  logic                 cmp_rd_en;
+  logic  [   BUF_W-1:0] cmp_rd_buf;
+  logic  [  BANK_W-1:0] cmp_rd_bank;
+  logic  [ WORD_AW-1:0] cmp_rd_addr;
+  logic  [  WORD_W-1:0] cmp_rd_data;
+  logic                 cmp_wr_en;
+  logic  [   BUF_W-1:0] cmp_wr_buf;
+  logic  [  BANK_W-1:0] cmp_wr_bank;
+  logic  [ WORD_AW-1:0] cmp_wr_addr;
+  logic  [  WORD_W-1:0] cmp_wr_data;
+  logic                 res_valid;
+  cplx_t [   LANES-1:0] res_data;
+  logic  [  LOOP_W-1:0] res_bin;
+  logic                 res_first;
+  logic                 res_last;
+  logic                 res_half;
+  logic                 cmp_done;
+  logic  [   BUF_W-1:0] cmp_done_buf;
+  logic  [NUM_BUFS-1:0] cmp_ovf;
 
   assign cmp_slot = desc_q[cmp_ptr_q].slot;
   assign cmp_first = desc_q[cmp_ptr_q].first;
@@ -226,8 +235,7 @@ module sgr_doppler
   end
 
   sgr_doppler_compute #(
-    .NUM_BUFS (NUM_BUFS),
-    .BUF_BEATS(BUF_BEATS)
+    .NUM_BUFS(NUM_BUFS)
   ) u_compute (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -238,6 +246,8 @@ module sgr_doppler
     .job_l_log2_i   (ctx_i[cmp_slot].prof.l_log2),
     .job_scale_i    (ctx_i[cmp_slot].prof.doppler_scale),
     .job_dwin_bank_i(ctx_i[cmp_slot].prof.dwin_bank),
+    .job_tdm_en_i   (ctx_i[cmp_slot].prof.tdm_en),
+    .job_tdm_step_i (ctx_i[cmp_slot].prof.tdm_step),
     .idle_o         (cmp_idle),
     .rd_en_o        (cmp_rd_en),
     .rd_buf_o       (cmp_rd_buf),
@@ -261,8 +271,7 @@ module sgr_doppler
     .res_half_o     (res_half),
     .done_o         (cmp_done),
     .done_buf_o     (cmp_done_buf),
-    .ovf_o          (cmp_ovf),
-    .ovf_buf_o      (cmp_ovf_buf)
+    .ovf_o          (cmp_ovf)
   );
 
   // POWER ROWS
@@ -307,20 +316,21 @@ module sgr_doppler
   );
 
   // WRITE-BACK
-  logic  [ BUF_W-1:0] wb_ptr_q;
-  logic               wb_job_valid;
-  logic               wb_job_ready;
-  logic               wb_fire;
-  logic               wb_released;
-  logic  [ BUF_W-1:0] wb_released_buf;
-  logic               wb_rd_en;
-  logic  [ BUF_W-1:0] wb_rd_buf;
-  logic  [BEAT_W-1:0] wb_rd_addr;
-  beat_t              wb_rd_data;
-  logic               done_slot;
-  logic               done_plane;
-  logic               done_row;
-  logic               done_err;
+  logic  [  BUF_W-1:0] wb_ptr_q;
+  logic                wb_job_valid;
+  logic                wb_job_ready;
+  logic                wb_fire;
+  logic                wb_released;
+  logic  [  BUF_W-1:0] wb_released_buf;
+  logic                wb_rd_en;
+  logic  [  BUF_W-1:0] wb_rd_buf;
+  logic  [        1:0] wb_rd_pair;
+  logic  [WORD_AW-1:0] wb_rd_addr;
+  beat_t               wb_rd_data;
+  logic                done_slot;
+  logic                done_plane;
+  logic                done_row;
+  logic                done_err;
 
   assign wb_job_valid = (buf_state_q[wb_ptr_q] == BUF_OUT);
   assign wb_fire      = wb_job_valid && wb_job_ready;
@@ -349,6 +359,7 @@ module sgr_doppler
     .released_buf_o   (wb_released_buf),
     .rd_en_o          (wb_rd_en),
     .rd_buf_o         (wb_rd_buf),
+    .rd_pair_o        (wb_rd_pair),
     .rd_addr_o        (wb_rd_addr),
     .rd_data_i        (wb_rd_data),
     .pow_burst_valid_i(pow_burst_valid),
@@ -375,14 +386,17 @@ module sgr_doppler
   );
 
   // PLANE BUFFERS
+  logic [NUM_BUFS-1:0] ecc_double;
+
   sgr_doppler_planes #(
-    .NUM_BUFS (NUM_BUFS),
-    .BUF_BEATS(BUF_BEATS)
+    .NUM_BUFS  (NUM_BUFS),
+    .BANK_WORDS(BANK_WORDS)
   ) u_planes (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .fill_wr_en_i  (fill_wr_en),
     .fill_wr_buf_i (fill_wr_buf),
+    .fill_wr_pair_i(fill_wr_pair),
     .fill_wr_addr_i(fill_wr_addr),
     .fill_wr_data_i(fill_wr_data),
     .cmp_rd_en_i   (cmp_rd_en),
@@ -397,8 +411,12 @@ module sgr_doppler
     .cmp_wr_data_i (cmp_wr_data),
     .wb_rd_en_i    (wb_rd_en),
     .wb_rd_buf_i   (wb_rd_buf),
+    .wb_rd_pair_i  (wb_rd_pair),
     .wb_rd_addr_i  (wb_rd_addr),
-    .wb_rd_data_o  (wb_rd_data)
+    .wb_rd_data_o  (wb_rd_data),
+    .ecc_inject_i  (ecc_inject_i),
+    .ecc_event_o   (ecc_event_o),
+    .ecc_double_o  (ecc_double)
   );
 
   // BUFFER ROTATION
@@ -496,8 +514,13 @@ module sgr_doppler
             (fill_err && (desc_q[fill_err_buf].slot == 1'(s)))) begin
           flags_q[s].axi_error <= 1'b1;
         end
-        if (cmp_ovf && (desc_q[cmp_ovf_buf].slot == 1'(s))) begin
-          flags_q[s].doppler_overflow <= 1'b1;
+        for (int b = 0; b < NUM_BUFS; b++) begin
+          if (cmp_ovf[b] && (desc_q[b].slot == 1'(s))) begin
+            flags_q[s].doppler_overflow <= 1'b1;
+          end
+          if (ecc_double[b] && (desc_q[b].slot == 1'(s))) begin
+            flags_q[s].ecc_double <= 1'b1;
+          end
         end
       end
     end

@@ -45,6 +45,8 @@ module tb_doppler;
   logic                     err_valid;
   logic                     err_slot;
   err_flags_t               err_flags;
+  ecc_inject_t              ecc_inject;
+  ecc_event_t               ecc_event;
 
   sgr_doppler u_dut (
     .clk_i          (clk),
@@ -78,7 +80,9 @@ module tb_doppler;
     .wm_count_o     (wm_count),
     .err_valid_o    (err_valid),
     .err_slot_o     (err_slot),
-    .err_flags_o    (err_flags)
+    .err_flags_o    (err_flags),
+    .ecc_inject_i   (ecc_inject),
+    .ecc_event_o    (ecc_event)
   );
 
   // SETTINGS
@@ -95,6 +99,8 @@ module tb_doppler;
   int unsigned max_cycles = 3_000_000;
   int unsigned reset_at = 0;  // cycle of a reset in mid-traffic
   bit inject_err = 1'b0;
+  bit ecc_single_all = 1'b0;  // one flipped bit in every plane buffer word written
+  bit ecc_double_first = 1'b0;  // two flipped check bits in the first word written
   int errors = 0;
 
   // FRAMES AND MEMORY
@@ -108,6 +114,8 @@ module tb_doppler;
   longint unsigned f_cube[MAX_FRAMES];
   longint unsigned f_power[MAX_FRAMES];
   bit f_ovf[MAX_FRAMES];
+  bit f_tdm_en[MAX_FRAMES];
+  int unsigned f_tdm_step[MAX_FRAMES];
   bit f_axi[MAX_FRAMES];  // an error response was injected
 
   beat_t mem[longint unsigned];
@@ -148,7 +156,7 @@ module tb_doppler;
     int count;
     longint unsigned addr;
     beat_t data;
-    int unsigned number, slot, nlog2, llog2, scale, shift, bank, ovf;
+    int unsigned number, slot, nlog2, llog2, scale, shift, bank, ovf, tdm_en, tdm_step;
     longint unsigned cube, power;
     logic [15:0] coef;
 
@@ -156,7 +164,7 @@ module tb_doppler;
     if (fd == 0) $fatal(1, "no frames.txt in %s", vectors);
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %h %h %d\n",
+        "%d %d %d %d %d %d %d %h %h %d %d %d\n",
         number,
         slot,
         nlog2,
@@ -166,8 +174,10 @@ module tb_doppler;
         bank,
         cube,
         power,
-        ovf
-    ) == 10) begin
+        ovf,
+        tdm_en,
+        tdm_step
+    ) == 12) begin
       f_slot[num_frames]  = slot;
       f_nlog2[num_frames] = nlog2;
       f_llog2[num_frames] = llog2;
@@ -177,6 +187,8 @@ module tb_doppler;
       f_cube[num_frames]  = cube;
       f_power[num_frames] = power;
       f_ovf[num_frames]   = ovf[0];
+      f_tdm_en[num_frames] = tdm_en[0];
+      f_tdm_step[num_frames] = tdm_step;
       f_axi[num_frames]   = 1'b0;
       num_frames++;
     end
@@ -251,6 +263,8 @@ module tb_doppler;
     ctx[s].prof.doppler_scale <= 8'(f_scale[f]);
     ctx[s].prof.power_shift <= 5'(f_shift[f]);
     ctx[s].prof.dwin_bank <= f_bank[f][0];
+    ctx[s].prof.tdm_en <= f_tdm_en[f];
+    ctx[s].prof.tdm_step <= 16'(f_tdm_step[f]);
     ctx[s].frame <= FRAME_W'(f + 16'h100);
     ctx[s].cube_base <= addr_t'(f_cube[f]);
     ctx[s].power_base <= addr_t'(f_power[f]);
@@ -588,6 +602,7 @@ module tb_doppler;
             want = '0;
             want.doppler_overflow = f_ovf[f];
             want.axi_error = f_axi[f];
+            want.ecc_double = ecc_double_first && (f == 0);
             frame_complete[f] = 1'b1;
             frame_end_cycle[f] = cycle;
             if (want != '0 && (!(err_seen[f] || err_valid) || (err_valid ? err_flags : err_got[f]) != want)) begin
@@ -603,6 +618,46 @@ module tb_doppler;
       end
     end
   end
+
+  // PLANE BUFFER ECC
+  // The single error sits in a data bit and must be corrected on every read,
+  // and the double error sits in two check bits, so the data stay exact and
+  // only the flag of the first frame is raised.
+  longint unsigned ecc_corrected = 0;
+  longint unsigned ecc_uncorrectable = 0;
+  longint unsigned ecc_injected = 0;
+  longint unsigned bank_yields = 0;
+  longint unsigned first_read_cycle = 0;
+  longint unsigned first_write_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ecc_corrected += ecc_event.corrected;
+      ecc_uncorrectable += ecc_event.uncorrectable;
+      ecc_injected += ecc_event.injected;
+      if (ecc_double_first && ecc_event.injected) ecc_inject.armed <= 1'b0;
+      if (u_dut.u_compute.in_active_q && u_dut.u_compute.read_blocked) bank_yields++;
+      if (u_dut.cmp_rd_en && first_read_cycle == 0) first_read_cycle = cycle;
+      if (u_dut.cmp_wr_en && first_write_cycle == 0) first_write_cycle = cycle;
+    end
+  end
+
+  task automatic check_ecc();
+    $display("plane buffer ECC: %0d injections, %0d corrected reads, %0d uncorrectable reads",
+             ecc_injected, ecc_corrected, ecc_uncorrectable);
+    $display("compute reads that yielded to a result write in the same bank: %0d", bank_yields);
+    $display("first compute write %0d cycles after the first compute read",
+             first_write_cycle - first_read_cycle);
+    if (ecc_single_all && (ecc_corrected == 0 || ecc_uncorrectable != 0)) begin
+      fail("single errors were not all corrected");
+    end
+    if (ecc_double_first && (ecc_injected != 1 || ecc_uncorrectable == 0)) begin
+      fail("the double error was not injected once and detected");
+    end
+    if (!ecc_single_all && !ecc_double_first && (ecc_corrected != 0 || ecc_uncorrectable != 0)) begin
+      fail("ECC events without an injection");
+    end
+  endtask
 
   // RESULTS
   task automatic check_memory();
@@ -723,6 +778,8 @@ module tb_doppler;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
     inject_err = $test$plusargs("inject_err");
+    ecc_single_all = $test$plusargs("ecc_single_all");
+    ecc_double_first = $test$plusargs("ecc_double_first");
     void'($urandom(seed));
 
     // Reset falls before the first clock edge, so every flop starts from its
@@ -742,6 +799,18 @@ module tb_doppler;
     wr_err = 1'b0;
     pow_ready = 1'b0;
     dwin_data = '0;
+    ecc_inject = '0;
+    if (ecc_single_all) begin
+      ecc_inject.armed = 1'b1;
+      ecc_inject.continuous = 1'b1;
+      ecc_inject.bit_a = 8'd77;
+    end
+    if (ecc_double_first) begin
+      ecc_inject.armed = 1'b1;
+      ecc_inject.two_bits = 1'b1;
+      ecc_inject.bit_a = 8'd128;
+      ecc_inject.bit_b = 8'd133;
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -781,6 +850,7 @@ module tb_doppler;
     end
 
     check_memory();
+    check_ecc();
     dump_results();
     report_timing();
     $display(
