@@ -100,7 +100,7 @@ Second review
 CFAR row memory and selection
 -----------------------------
 
-The CFAR row memory, selection lanes and row unit were reviewed in the same way before their RTL was written.
+The CFAR row memory, selection lanes and row unit were reviewed in the same way, by a reviewer who saw only the requirements and the architecture notes, while their RTL was being written.
 
 .. list-table::
    :header-rows: 1
@@ -126,3 +126,68 @@ The CFAR row memory, selection lanes and row unit were reviewed in the same way 
      - low
      - None needed, because the specification's tie rule (greater than every earlier neighbour, not less than every later one) passes exactly the earlier cell.
      - CFAR unit tests with plateaus (``dv/unit/cfar/cfar_modes.f``).
+
+Plane buffers
+-------------
+
+The plane buffers in six single-port banks were reviewed in the same way after their RTL had been written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - With ``L = 256`` in frame n and ``L = 32`` in frame n+1, compute would start the first plane of frame n+1 with the lanes set to 32 points while the bypassed first stage still holds the second half of frame n's last group.
+     - high
+     - None needed. The first plane of a frame is started only once compute is idle, so the lanes have drained. The review had only the architecture notes, which did not say so.
+     - Doppler unit test with ``L`` going from 256 to 32 and back between frames (``dv/unit/doppler/doppler_l256.f``), cover point ``frame_change_waits``.
+   * - A compute read that yields to a result write in the same bank would lose its word, because the lanes cannot stall. The group distance (two or three groups at ``L = 32``, one or two above) means it can never happen.
+     - low
+     - Not changed in this round. The cover point for a yield is never hit in any test, and the known-issues list carries the case.
+     - Doppler unit tests count the yield cycles and see none.
+   * - The first result is written ``L + 37`` cycles after the first read, which the notes set against a lane latency of ``L + 40``.
+     - low
+     - The figure is the measured one. The notes were not changed.
+     - Doppler unit tests (``dv/unit/doppler/doppler_rate.f``).
+   * - The uncorrectable-error address had a 15-bit word field where 11 bits are used, and the choice among several uncorrectable reads in one cycle was not stated.
+     - low
+     - Not changed in this round. The width is kept, and which word is logged is not stated. The known-issues list carries it.
+     - Plane buffer unit test with random double errors (``dv/unit/doppler/doppler_planes_ecc.f``).
+   * - The reciprocal of three for the fill address was not given, and a short constant fails at beat 2,048.
+     - low
+     - The constant (43,691 with a 17-bit shift) is in the notes, and an assertion checks every quotient.
+     - Assertion ``third_exact`` in every Doppler test.
+
+One-port detection list and range FFT delay lines
+-------------------------------------------------
+
+Two proposals to take the detection list and the range FFT delay lines onto one-port macros were reviewed in the same way. Neither is built. The detection list faults must be fixed in the proposal before it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - A lone entry in the write register taken straight to the reader while a row read is in flight leaves the list out of order (e1 and e2 in row 0 under read, e3 passes them).
+     - high
+     - The shortcut is allowed only with no row read in flight and the RAM empty.
+     - Not built, so no test.
+   * - The shortcut and a pair write in the same cycle put the same entry out twice.
+     - high
+     - The shortcut takes the lone entry first and the arriving entry becomes the new lone entry.
+     - Not built, so no test.
+   * - A two-entry read register cannot give one entry per cycle without losing a row when the consumer stalls in the landing cycle.
+     - medium
+     - A three-entry read register, read when at most one entry will remain.
+     - Not built, so no test.
+   * - The delay-line note gave 128 words as the shortest RAM-backed line, but the half-span mode runs the 128-word line at 64.
+     - low
+     - The scheme needs a line of six or more, and the proposal is to assert it.
+     - Not built, so no test.
+
