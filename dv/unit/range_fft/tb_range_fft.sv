@@ -122,6 +122,19 @@ module tb_range_fft;
     end
   end
 
+  // RESET UNDER TRAFFIC
+  // With +reset_chirp=R +reset_beat=B the block is reset once it has taken B
+  // beats of chirp R, and traffic resumes at chirp +resume_chirp=S, which must
+  // start a frame. Beat 0 of chirp S is offered in the first cycle after reset.
+  localparam int unsigned RESET_CYCLES = 5;
+
+  int reset_chirp = -1;
+  int unsigned reset_beat = 0;
+  int unsigned resume_chirp = 0;
+  logic mid_reset = 1'b0;  // the mid-traffic reset is asserted
+  logic release_next = 1'b0;  // it ends at the next edge
+  logic reset_done = 1'b0;
+
   // DRIVER
   // A frame's profile goes into its slot only after the frame that used the
   // slot before has left the FFT, as the frame sequencer guarantees.
@@ -130,6 +143,13 @@ module tb_range_fft;
   int unsigned chirps_out = 0;
   logic drive_done = 1'b0;
   int unsigned accept_cycle[MAX_CHIRPS];
+  logic accepted[MAX_CHIRPS];
+
+  initial begin
+    for (int unsigned c = 0; c < MAX_CHIRPS; c++) begin
+      accepted[c] = 1'b0;
+    end
+  end
 
   function automatic logic slot_free(int unsigned c);
     for (int unsigned older = 0; older < c; older++) begin
@@ -140,8 +160,35 @@ module tb_range_fft;
     return 1'b1;
   endfunction
 
+  task automatic offer(int unsigned c, int unsigned b);
+    int unsigned n_log2;
+    logic [63:0] word;
+    n_log2 = size_log2(c);
+    word = in_words[first_beat[c]+b];
+    if (b == 0) begin
+      ctx[chirp_words[c][4]].prof.n_log2 <= NLOG2_W'(n_log2);
+      ctx[chirp_words[c][4]].prof.range_scale <= chirp_words[c][41:32];
+    end
+    in_valid <= ($urandom_range(99) >= stall_pct);
+    in_beat.desc <= descriptor(c);
+    in_beat.pair <= PAIR_W'(b >> n_log2);
+    in_beat.index <= RANGE_W'(b & ((1 << n_log2) - 1));
+    in_beat.last <= (b == chirp_beats(c) - 1);
+    in_beat.sample[0] <= word[31:0];
+    in_beat.sample[1] <= word[63:32];
+  endtask
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (mid_reset) begin
+      drive_c <= resume_chirp;
+      drive_b <= 0;
+      if (release_next) begin
+        offer(resume_chirp, 0);
+        in_valid <= 1'b1;
+      end else begin
+        in_valid <= 1'b0;
+      end
+    end else if (!rst_n) begin
       in_valid <= 1'b0;
       in_beat <= '0;
       ctx <= '0;
@@ -153,6 +200,7 @@ module tb_range_fft;
       if (in_valid && in_ready) begin
         if (b == 0) begin
           accept_cycle[c] = cycle;
+          accepted[c] = 1'b1;
         end
         b++;
         if (b == chirp_beats(c)) begin
@@ -168,21 +216,7 @@ module tb_range_fft;
       end else if (b == 0 && (c == 0 || frame_of(c) != frame_of(c - 1)) && !slot_free(c)) begin
         in_valid <= 1'b0;
       end else begin
-        int unsigned n_log2;
-        logic [63:0] word;
-        n_log2 = size_log2(c);
-        word = in_words[first_beat[c]+b];
-        if (b == 0) begin
-          ctx[chirp_words[c][4]].prof.n_log2 <= NLOG2_W'(n_log2);
-          ctx[chirp_words[c][4]].prof.range_scale <= chirp_words[c][41:32];
-        end
-        in_valid <= ($urandom_range(99) >= stall_pct);
-        in_beat.desc <= descriptor(c);
-        in_beat.pair <= PAIR_W'(b >> n_log2);
-        in_beat.index <= RANGE_W'(b & ((1 << n_log2) - 1));
-        in_beat.last <= (b == chirp_beats(c) - 1);
-        in_beat.sample[0] <= word[31:0];
-        in_beat.sample[1] <= word[63:32];
+        offer(c, b);
       end
       drive_c <= c;
       drive_b <= b;
@@ -204,8 +238,29 @@ module tb_range_fft;
     end
   end
 
+  int unsigned checked_after_reset = 0;
+  logic first_after_reset = 1'b0;  // first cycle out of the mid-traffic reset
+  logic first_offered = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && out_valid && out_ready) begin
+    first_after_reset <= mid_reset && release_next;
+    if (first_after_reset) begin
+      first_offered <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mid_reset) begin
+      if (out_valid) begin
+        errors++;
+        if (errors <= 10) begin
+          $display("output valid during reset at cycle %0d", cycle);
+        end
+      end
+      check_c <= resume_chirp;
+      check_b <= 0;
+      chirps_out <= resume_chirp;
+    end else if (rst_n && out_valid && out_ready) begin
       int unsigned c;
       int unsigned b;
       int unsigned n_log2;
@@ -240,6 +295,9 @@ module tb_range_fft;
         end
       end
       checked++;
+      if (reset_done) begin
+        checked_after_reset++;
+      end
       b++;
       if (b == chirp_beats(c)) begin
         end_cycle[c] = cycle;
@@ -249,6 +307,34 @@ module tb_range_fft;
       end
       check_c <= c;
       check_b <= b;
+    end
+  end
+
+  initial begin
+    void'($value$plusargs("reset_chirp=%d", reset_chirp));
+    void'($value$plusargs("reset_beat=%d", reset_beat));
+    void'($value$plusargs("resume_chirp=%d", resume_chirp));
+    wait (rst_n);
+    if (reset_chirp >= 0) begin
+      if (resume_chirp < 32'(reset_chirp) || resume_chirp >= num_chirps ||
+          (resume_chirp > 0 && frame_of(resume_chirp) == frame_of(resume_chirp - 1))) begin
+        $fatal(1, "TEST FAILED: chirp %0d does not start a frame after chirp %0d", resume_chirp,
+               reset_chirp);
+      end
+      do begin
+        @(posedge clk);
+      end while (drive_c != 32'(reset_chirp) || drive_b != reset_beat);
+      $display("reset at cycle %0d: chirp %0d beat %0d taken, chirp %0d beat %0d out",
+               cycle, drive_c, drive_b, check_c, check_b);
+      mid_reset <= 1'b1;
+      rst_n <= 1'b0;
+      repeat (RESET_CYCLES - 1) @(posedge clk);
+      release_next <= 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      mid_reset <= 1'b0;
+      release_next <= 1'b0;
+      reset_done <= 1'b1;
     end
   end
 
@@ -286,7 +372,8 @@ module tb_range_fft;
       end
     end
     for (int unsigned c = 1; c < num_chirps; c++) begin
-      if (size_log2(c) != size_log2(c - 1)) begin
+      if (size_log2(c) != size_log2(c - 1) && accepted[c] && accepted[c-1] &&
+          (reset_chirp < 0 || c != resume_chirp)) begin
         $display("size %0d to %0d: %0d cycles from the last chirp's first beat to the next one",
                  1 << size_log2(c - 1), 1 << size_log2(c), accept_cycle[c] - accept_cycle[c-1]);
       end
@@ -310,7 +397,24 @@ module tb_range_fft;
       $display("chirp rate not checked: needs 16 channels, 512 points and no stalls");
     end
 
-    if (errors == 0 && checked == num_beats) begin
+    if (reset_chirp >= 0) begin
+      int unsigned expected_after;
+      expected_after = 0;
+      for (int unsigned c = resume_chirp; c < num_chirps; c++) begin
+        expected_after += chirp_beats(c);
+      end
+      if (!reset_done || checked_after_reset != expected_after || !first_offered) begin
+        errors++;
+        $display("reset: %0d of %0d beats checked after it, first cycle %s",
+                 checked_after_reset, expected_after, first_offered ? "offered" : "not offered");
+      end
+      if (errors == 0) begin
+        $display("TEST PASSED: %0d beats checked before the reset, %0d after it",
+                 checked - checked_after_reset, checked_after_reset);
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+      end
+    end else if (errors == 0 && checked == num_beats) begin
       $display("TEST PASSED: %0d chirps, %0d beats checked", num_chirps, checked);
     end else begin
       $display("TEST FAILED: %0d errors, %0d of %0d beats checked", errors, checked, num_beats);
