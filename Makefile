@@ -2,10 +2,15 @@ BUILDS := default rx4 rx8 range256 range512 list64
 FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
 
+# SGR_TOP and SGR_BUILD pick the block and build list that synth and pnr take.
+# Results of each pair sit in their own folder under build/syn.
+SGR_TOP ?= sgr_top
+SGR_BUILD ?= default
 SYN_WORK := build/syn
+NUM_CORES ?= $(shell nproc)
 SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_WORK) \
-	NUM_CORES=$(shell nproc)
+	NUM_CORES=$(NUM_CORES) SGR_TOP=$(SGR_TOP) SGR_BUILD=$(SGR_BUILD)
 
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
@@ -42,6 +47,8 @@ model:
 synth:
 	mkdir -p $(SYN_WORK)
 	TMPDIR=/tmp $(SYN_FLOW) synth
+	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
+		RUN_LOG_NAME_STEM=synth_timing
 
 UNITS ?= sgr_det_list sgr_repair sgr_cfar sgr_pcloud sgr_mem_port sgr_cube_writer sgr_ingress sgr_ctrl sgr_range_fft sgr_angle sgr_doppler
 

@@ -18,6 +18,10 @@ set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # RESET
-# At the top, rst_ni only clears the reset synchronizer, so the port has no
-# timed path. The synchronized reset keeps its recovery and removal checks.
-set_false_path -from [get_ports rst_ni]
+# At the top, rst_ni only clears the reset synchronizer, whose flops take it
+# asynchronously, so the port has no timed path. The synchronized reset keeps
+# its recovery and removal checks. A unit taken alone gets the synchronized
+# reset on rst_ni, so there the port keeps its delays and checks.
+if { $::env(DESIGN_NAME) eq "sgr_top" } {
+  set_false_path -from [get_ports rst_ni]
+}
