@@ -20,9 +20,12 @@ module sgr_ram_1p #(
 
   // MACRO CHOICE
   // Candidates are ASAP7 fakeram macros (single port, no write mask), in the
-  // order of the instance case below. Every array takes the one with the
-  // smallest footprint after tiling, each macro counted with a 2 um halo.
-  // Liberty area is not used because it is the same per bit for every macro.
+  // order of the instance case below. An array takes the fewest macros after
+  // tiling, because the macro count and not the area limits what a floorplan
+  // can place, but only among the kinds it fills at least half of, so a small
+  // array never sits in one large, mostly empty macro. Ties go to the smallest
+  // footprint, each macro counted with a 2 um halo. Liberty area is not used
+  // because it is the same per bit for every macro.
   localparam int unsigned NUM_KINDS = 8;
   localparam int unsigned HALO_NM = 2000;
 
@@ -69,13 +72,22 @@ module sgr_ram_1p #(
   endfunction
 
   function automatic int unsigned best_kind();
+    bit best_half_used = 1'b0;
+    longint unsigned best_count = '1;
     longint unsigned best_area = '1;
     int unsigned best = 0;
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
-      longint unsigned cols = longint'((WIDTH + kind_width(kind) - 1) / kind_width(kind));
-      longint unsigned rows = longint'((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
-      longint unsigned area = cols * rows * kind_footprint(kind);
-      if (area < best_area) begin
+      longint unsigned row_width = longint'(kind_width(kind));
+      longint unsigned row_depth = longint'(kind_depth(kind));
+      longint unsigned cols = (longint'(WIDTH) + row_width - 1) / row_width;
+      longint unsigned rows = (longint'(DEPTH) + row_depth - 1) / row_depth;
+      longint unsigned count = cols * rows;
+      longint unsigned area = count * kind_footprint(kind);
+      bit half_used = 2 * longint'(WIDTH) * longint'(DEPTH) >= count * row_width * row_depth;
+      if ((half_used && !best_half_used) || (half_used == best_half_used &&
+          (count < best_count || (count == best_count && area < best_area)))) begin
+        best_half_used = half_used;
+        best_count = count;
         best_area = area;
         best = kind;
       end

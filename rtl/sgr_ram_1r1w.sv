@@ -23,9 +23,11 @@ module sgr_ram_1r1w #(
 
   // MACRO CHOICE
   // Candidates are the ASAP7 fakeregfile macros (one read and one write
-  // port), in the order of the instance case below. Every array takes the one
-  // with the smallest footprint after tiling, each macro counted with a 2 um
-  // halo.
+  // port), in the order of the instance case below. Words narrower than half
+  // a macro row are packed side by side and written through the bit mask. An
+  // array takes the fewest macros after packing and tiling among the kinds it
+  // fills at least half of. Ties go to the smallest footprint, each macro
+  // counted with a 2 um halo.
   localparam int unsigned NUM_KINDS = 3;
   localparam int unsigned HALO_NM = 2000;
 
@@ -56,14 +58,34 @@ module sgr_ram_1r1w #(
     return (size_x + 2 * HALO_NM) * (size_y + 2 * HALO_NM);
   endfunction
 
+  function automatic int unsigned kind_pack(int unsigned kind);  // words per macro row
+    int unsigned row_width = kind_width(kind);
+    int unsigned pack = 1;
+    while (2 * pack * WIDTH <= row_width && 2 * pack <= DEPTH) begin
+      pack = 2 * pack;
+    end
+    return pack;
+  endfunction
+
   function automatic int unsigned best_kind();
+    bit best_half_used = 1'b0;
+    longint unsigned best_count = '1;
     longint unsigned best_area = '1;
     int unsigned best = 0;
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
-      longint unsigned cols = longint'((WIDTH + kind_width(kind) - 1) / kind_width(kind));
-      longint unsigned rows = longint'((DEPTH + kind_depth(kind) - 1) / kind_depth(kind));
-      longint unsigned area = cols * rows * kind_footprint(kind);
-      if (area < best_area) begin
+      longint unsigned row_width = longint'(kind_width(kind));
+      longint unsigned row_depth = longint'(kind_depth(kind));
+      longint unsigned pack = longint'(kind_pack(kind));
+      longint unsigned words = (longint'(DEPTH) + pack - 1) / pack;
+      longint unsigned cols = (longint'(WIDTH) + row_width - 1) / row_width;
+      longint unsigned rows = (words + row_depth - 1) / row_depth;
+      longint unsigned count = cols * rows;
+      longint unsigned area = count * kind_footprint(kind);
+      bit half_used = 2 * longint'(WIDTH) * longint'(DEPTH) >= count * row_width * row_depth;
+      if ((half_used && !best_half_used) || (half_used == best_half_used &&
+          (count < best_count || (count == best_count && area < best_area)))) begin
+        best_half_used = half_used;
+        best_count = count;
         best_area = area;
         best = kind;
       end
@@ -97,32 +119,65 @@ module sgr_ram_1r1w #(
     localparam int unsigned MACRO_DEPTH = kind_depth(KIND);
     localparam int unsigned MACRO_WIDTH = kind_width(KIND);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned PACK = kind_pack(KIND);
+    localparam int unsigned PACK_W = $clog2(PACK);
+    localparam int unsigned LINE_W = ADDR_W - PACK_W;  // address of a packed row
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned ROWS = ((DEPTH + PACK - 1) / PACK + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     // ADDRESS SPLIT
+    logic [LINE_W-1:0] rd_line;
+    logic [LINE_W-1:0] wr_line;
     logic [MACRO_ADDR_W-1:0] macro_rd_addr;
     logic [MACRO_ADDR_W-1:0] macro_wr_addr;
     logic [ROW_W-1:0] rd_row;
     logic [ROW_W-1:0] wr_row;
 
+    if (PACK > 1) begin : g_pack_addr
+      assign rd_line = rd_addr_i[ADDR_W-1:PACK_W];
+      assign wr_line = wr_addr_i[ADDR_W-1:PACK_W];
+    end else begin : g_plain_addr
+      assign rd_line = rd_addr_i;
+      assign wr_line = wr_addr_i;
+    end
+
     if (ROWS > 1) begin : g_rows
-      assign macro_rd_addr = rd_addr_i[MACRO_ADDR_W-1:0];
-      assign macro_wr_addr = wr_addr_i[MACRO_ADDR_W-1:0];
-      assign rd_row = rd_addr_i[ADDR_W-1:MACRO_ADDR_W];
-      assign wr_row = wr_addr_i[ADDR_W-1:MACRO_ADDR_W];
+      assign macro_rd_addr = rd_line[MACRO_ADDR_W-1:0];
+      assign macro_wr_addr = wr_line[MACRO_ADDR_W-1:0];
+      assign rd_row = rd_line[LINE_W-1:MACRO_ADDR_W];
+      assign wr_row = wr_line[LINE_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
-      assign macro_rd_addr = MACRO_ADDR_W'(rd_addr_i);
-      assign macro_wr_addr = MACRO_ADDR_W'(wr_addr_i);
+      assign macro_rd_addr = MACRO_ADDR_W'(rd_line);
+      assign macro_wr_addr = MACRO_ADDR_W'(wr_line);
       assign rd_row = '0;
       assign wr_row = '0;
     end
 
+    // WRITE DATA AND MASK
+    // A packed word is copied into every slot of the row and only its own
+    // slot is enabled in the bit mask.
     logic [COLS*MACRO_WIDTH-1:0] wr_data_wide;
+    logic [COLS*MACRO_WIDTH-1:0] wr_mask_wide;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] rd_data_rows;
 
-    assign wr_data_wide = (COLS * MACRO_WIDTH)'(wr_data_i);
+    if (PACK > 1) begin : g_pack_data
+      logic [PACK_W-1:0] wr_slot;
+
+      assign wr_slot = wr_addr_i[PACK_W-1:0];
+
+      always_comb begin
+        wr_data_wide = '0;
+        wr_mask_wide = '0;
+        for (int unsigned slot = 0; slot < PACK; slot++) begin
+          wr_data_wide[slot*WIDTH+:WIDTH] = wr_data_i;
+          wr_mask_wide[slot*WIDTH+:WIDTH] = {WIDTH{wr_slot == PACK_W'(slot)}};
+        end
+      end
+    end else begin : g_plain_data
+      assign wr_data_wide = (COLS * MACRO_WIDTH)'(wr_data_i);
+      assign wr_mask_wide = '1;
+    end
 
     // MACRO ARRAY
     // The macros are taken to return old data on a read and write of one
@@ -137,9 +192,11 @@ module sgr_ram_1r1w #(
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [MACRO_WIDTH-1:0] wd;
+        logic [MACRO_WIDTH-1:0] wm;
         logic [MACRO_WIDTH-1:0] rd;
 
         assign wd = wr_data_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
+        assign wm = wr_mask_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
         assign rd_data_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
 
         case (KIND)
@@ -153,7 +210,7 @@ module sgr_ram_1r1w #(
               .wen_in   (row_wr_en),
               .waddr_in (macro_wr_addr),
               .wdata_in (wd),
-              .wmask_in ('1)
+              .wmask_in (wm)
             );
           end
           1: begin : g_m
@@ -166,7 +223,7 @@ module sgr_ram_1r1w #(
               .wen_in   (row_wr_en),
               .waddr_in (macro_wr_addr),
               .wdata_in (wd),
-              .wmask_in ('1)
+              .wmask_in (wm)
             );
           end
           2: begin : g_m
@@ -179,7 +236,7 @@ module sgr_ram_1r1w #(
               .wen_in   (row_wr_en),
               .waddr_in (macro_wr_addr),
               .wdata_in (wd),
-              .wmask_in ('1)
+              .wmask_in (wm)
             );
           end
         endcase
@@ -192,9 +249,26 @@ module sgr_ram_1r1w #(
     logic read_q;
     logic [ROW_W-1:0] rd_row_q;
     logic [WIDTH-1:0] hold_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COLS*MACRO_WIDTH-1:0] macro_rd_line;  // bits past the last packed word are padding
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [WIDTH-1:0] macro_rd_data;
 
-    assign macro_rd_data = rd_data_rows[rd_row_q][WIDTH-1:0];
+    assign macro_rd_line = rd_data_rows[rd_row_q];
+
+    if (PACK > 1) begin : g_pack_read
+      logic [PACK_W-1:0] rd_slot_q;
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_slot_q <= rd_addr_i[PACK_W-1:0];
+        end
+      end
+
+      assign macro_rd_data = macro_rd_line[rd_slot_q*WIDTH+:WIDTH];
+    end else begin : g_plain_read
+      assign macro_rd_data = macro_rd_line[WIDTH-1:0];
+    end
 
     always_ff @(posedge clk_i) begin
       read_q <= rd_en_i;

@@ -1,10 +1,12 @@
-module tb_sgr_ram;
+module tb_sgr_ram #(
+  parameter int unsigned WIDTH    = 16,
+  parameter int unsigned DEPTH_1P = 40,
+  parameter int unsigned DEPTH_2P = 64
+);
 
-  localparam int unsigned WIDTH = 16;
-  localparam int unsigned DEPTH_1P = 40;
-  localparam int unsigned DEPTH_2P = 64;
   localparam int unsigned CYCLES = 20_000;
-  localparam int unsigned WATCHDOG = 30_000;
+  localparam int unsigned FILL = (DEPTH_1P > DEPTH_2P) ? DEPTH_1P : DEPTH_2P;
+  localparam int unsigned WATCHDOG = CYCLES + FILL + 10_000;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -87,6 +89,15 @@ module tb_sgr_ram;
     end
   end
 
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    word = '0;
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+      word = (word << 32) | WIDTH'($urandom);
+    end
+    return word;
+  endfunction
+
   initial begin
     void'($urandom(32'd1357));
     checking = 1'b0;
@@ -98,15 +109,15 @@ module tb_sgr_ram;
     wr_data = '0;
 
     // Fill
-    for (int unsigned i = 0; i < DEPTH_2P; i++) begin
+    for (int unsigned i = 0; i < FILL; i++) begin
       @(negedge clk);
       en = (i < DEPTH_1P);
       we = 1'b1;
       addr = $bits(addr)'(i % DEPTH_1P);
-      wdata = WIDTH'($urandom);
-      wr_en = 1'b1;
-      wr_addr = $bits(wr_addr)'(i);
-      wr_data = WIDTH'($urandom);
+      wdata = random_word();
+      wr_en = (i < DEPTH_2P);
+      wr_addr = $bits(wr_addr)'(i % DEPTH_2P);
+      wr_data = random_word();
     end
     @(negedge clk);
     {en, we, wr_en} = '0;
@@ -120,12 +131,12 @@ module tb_sgr_ram;
       en = ($urandom_range(3) != 0);
       we = ($urandom_range(2) == 0);
       addr = $bits(addr)'($urandom_range(DEPTH_1P - 1));
-      wdata = WIDTH'($urandom);
+      wdata = random_word();
       rd_en = ($urandom_range(3) != 0);
       wr_en = ($urandom_range(1) == 0);
       rd_addr = $bits(rd_addr)'($urandom_range(DEPTH_2P - 1));
       wr_addr = ($urandom_range(3) == 0) ? rd_addr : $bits(wr_addr)'($urandom_range(DEPTH_2P - 1));
-      wr_data = WIDTH'($urandom);
+      wr_data = random_word();
       @(negedge clk);
     end
 
