@@ -142,6 +142,176 @@ Memories
 
 The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. SECDED encoders and decoders exist as shared modules, and the ECC logic in the three protected memories is not built yet (see the known issues).
 
+RAM inventory
+~~~~~~~~~~~~~
+
+The RAM wrappers keep arrays of up to 4,096 bits in flops and tile larger ones from ASAP7 macros: ``sgr_ram_1p`` from the one-port fakeram macros, which have no write mask, and ``sgr_ram_1r1w`` from the fakeregfile macros, which have one read port, one write port and a bit mask. A 1R1W array whose word fits at least twice in a macro row packs words side by side and writes one of them through the mask. Each array takes the fewest macros among the macro kinds it fills at least half of, and a tie goes to the smallest footprint. The count comes first because the macro count, more than the area, decides whether a floorplan can be placed, and the half-full rule keeps a small array out of a large, mostly empty macro.
+
+The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 4096``) holds these arrays. Unused bits are macro bits that hold no data, per instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - instances
+     - words x bits
+     - ports
+     - macro
+     - macros
+     - unused bits
+   * - chirp buffer banks
+     - 8
+     - 1,024 x 128
+     - 1P
+     - fakeram_256x128, 1 x 4
+     - 32
+     - 0
+   * - tile buffer banks
+     - 8
+     - 8,192 x 64
+     - 1P
+     - fakeram7_2048x39, 2 x 4
+     - 64
+     - 114,688
+   * - range FFT delay lines, stage 1
+     - 2
+     - 512 x 33
+     - 1R1W
+     - fakeregfile_128x64, 1 x 4
+     - 8
+     - 15,872
+   * - range FFT delay lines, stage 2
+     - 2
+     - 256 x 33
+     - 1R1W
+     - fakeregfile_128x64, 1 x 2
+     - 4
+     - 7,936
+   * - range FFT delay lines, stage 3
+     - 2
+     - 128 x 33
+     - 1R1W
+     - fakeregfile_128x64
+     - 2
+     - 3,968
+   * - Doppler FFT delay lines, stage 1
+     - 4
+     - 128 x 33
+     - 1R1W
+     - fakeregfile_128x64
+     - 4
+     - 3,968
+   * - Doppler power accumulators
+     - 2
+     - 256 x 40
+     - 1R1W
+     - fakeregfile_128x64, 1 x 2
+     - 4
+     - 6,144
+   * - Doppler power beat FIFO
+     - 1
+     - 32 x 256
+     - 1R1W
+     - fakeregfile_64x64, 4 x 1
+     - 4
+     - 8,192
+   * - Doppler power row ring
+     - 1
+     - 512 x 32
+     - 1R1W
+     - fakeregfile_128x64, 2 words a row, 1 x 2
+     - 2
+     - 0
+   * - Doppler write-back FIFO
+     - 1
+     - 32 x 256
+     - 1R1W
+     - fakeregfile_64x64, 4 x 1
+     - 4
+     - 8,192
+   * - plane buffer banks
+     - 6
+     - 6,144 x 128
+     - 1R1W
+     - fakeregfile_128x64, 2 x 48
+     - 576
+     - 0
+   * - CFAR row memory
+     - 1
+     - 10,496 x 32
+     - 1R1W
+     - fakeregfile_128x64, 2 words a row, 1 x 41
+     - 41
+     - 0
+   * - detection list
+     - 1
+     - 4,096 x 117
+     - 1R1W
+     - fakeregfile_128x64, 2 x 32
+     - 64
+     - 45,056
+   * - angle snapshot buffer
+     - 1
+     - 64 x 256
+     - 1R1W
+     - fakeregfile_64x64, 4 x 1
+     - 4
+     - 0
+   * - angle grid banks
+     - 2
+     - 1,024 x 32
+     - 1R1W
+     - fakeregfile_128x64, 2 words a row, 1 x 4
+     - 8
+     - 0
+   * - angle transpose banks
+     - 2
+     - 1,024 x 32
+     - 1R1W
+     - fakeregfile_128x64, 2 words a row, 1 x 4
+     - 8
+     - 0
+   * - range window table banks
+     - 2
+     - 1,024 x 16
+     - 1P
+     - fakeram_512x8, 2 x 2
+     - 8
+     - 0
+   * - calibration table banks
+     - 2
+     - 192 x 32
+     - 1P
+     - fakeram7_256x32
+     - 2
+     - 2,048
+
+Macro tiles are given as columns x rows. The Doppler window and channel map tables, the FFT delay lines of 64 words and less, and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
+
+The default build maps to 839 macros: 721 fakeregfile_128x64, 12 fakeregfile_64x64, 64 fakeram7_2048x39, 32 fakeram_256x128, 8 fakeram_512x8 and 2 fakeram7_256x32. Yosys (read_slang with ``SYNTHESIS`` defined, flattened) counts the same cells. The plane buffers (576) and the CFAR row memory (41) alone are three quarters of them. We do not expect any floorplan to place 839 macros, and no macro placement of the whole block has been run. The plane buffers and CFAR rows are being re-banked onto one-port macros, and the proposals below would take the detection list and the range FFT from 78 macros to 10.
+
+Proposed one-port organisations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These two changes are proposals only. They need an independent review before they are built.
+
+Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit (64 macros today):
+
+- A write register collects entries in pairs. A complete pair is written as one row, so a row write is needed at most every second cycle.
+- A read fetches one row into a two-entry read register, which feeds the output FIFO one entry per cycle, so a row read is also needed at most every second cycle.
+- A row write wins over a row read in the same cycle. The read waits one cycle at most, because writes never come in two consecutive cycles, and the list still takes and gives one entry per cycle.
+- When the RAM holds no complete row and the write register holds one entry, the reader takes that entry straight from the register and the register empties. A lone entry is never written as a half row, so the capacity stays ``LIST_DEPTH`` entries and order is kept, because every row in the RAM is older than the register.
+- The full count is kept in entries. A pair is only written when its row is free, so CFAR is held back at ``LIST_DEPTH`` entries exactly as today.
+
+Range FFT delay lines. The two lanes run in lockstep, so in each stage both lanes' delay lines see the same address in every step. One one-port RAM per stage holds both lanes and two consecutive steps in a row (132 bits, half as many rows as the line has words):
+
+- The pointer's low bit splits the steps into even and odd. A row is read on an even step, two steps before its first word is due, and lands in a two-row read register. A row is written on the odd step after its second word was made. So the port serves at most one access per step, and a stalled lane (``en_i`` low) issues none.
+- A word written at step ``t`` is next read for step ``t + D`` with ``D`` the line length, and the row is written by step ``t + 3`` and read again from step ``t + D - 2``. Every line that uses a RAM has ``D`` of 128 or more, and the half-span mode only halves ``D``.
+- Macros: one fakeram7_256x256 for the 512-word lines, two fakeram7_64x256 for the 256-word lines and one fakeram7_64x256 for the 128-word lines, 4 macros against 14 today.
+- ``sgr_fft_stage`` is shared by the Doppler and angle lanes. They keep the per-lane 1R1W line, chosen by a parameter, because their longest line has 128 words.
+
+We keep the angle engine's buffers on 1R1W macros. Each is 32 Kbit or less and packed without unused bits, and splitting the grid and transpose banks into one-port RAMs per buffer would give the same number of macros (and save two on the snapshot buffer).
+
 Budgets
 -------
 
