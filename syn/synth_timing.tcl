@@ -4,11 +4,18 @@ load_design 1_synth.odb 1_synth.sdc
 # ENDPOINTS
 # Only register data pins, macro inputs and output ports are timed. Resets
 # are not buffered before placement, so their recovery checks mean nothing yet.
-set register_pins [all_registers -data_pins]
-set macro_pins [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ fake*" *] \
-  -filter "direction == input"]
-set data_pins [concat $register_pins $macro_pins]
+set data_pins {}
+foreach pin [all_registers -data_pins] {
+  if { ![regexp {/(RESETN|SETN)$} [get_full_name $pin]] } {
+    lappend data_pins $pin
+  }
+}
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ fake*" *] \
+  -filter "direction == input"] {
+  lappend data_pins $pin
+}
 
+# Cells are grouped by the instance under the top they sit in.
 set units {}
 foreach cell [get_cells *] {
   set name [get_full_name $cell]
@@ -28,27 +35,47 @@ proc endpoints_of { unit pins } {
   return $result
 }
 
+proc worst_of { paths } {
+  set worst ""
+  foreach path $paths {
+    if { $worst eq "" || [$path slack] < [$worst slack] } {
+      set worst $path
+    }
+  }
+  return $worst
+}
+
 proc path_line { label ends corner kind } {
   if { [llength $ends] == 0 } {
     puts [format "%-16s %-4s no endpoints" $label $kind]
     return
   }
-  set worst [find_timing_paths -path_delay $kind -corner $corner -to $ends -group_path_count 1]
-  set failing [find_timing_paths -path_delay $kind -corner $corner -to $ends -slack_max 0 \
-    -group_path_count 1000000 -endpoint_path_count 1]
-  if { [llength $worst] == 0 } {
+  set worst [worst_of [find_timing_paths -path_delay $kind -corner $corner -to $ends \
+    -group_path_count 1]]
+  if { $worst eq "" } {
     puts [format "%-16s %-4s unconstrained" $label $kind]
     return
   }
-  set path [lindex $worst 0]
-  puts [format "%-16s %-4s slack %8.1f  failing %6d  %s -> %s" $label $kind \
-    [get_property $path slack] [llength $failing] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  # Path objects live only until the next search, so the worst path is read first.
+  set slack [expr {[$worst slack] * 1e12}]
+  set pins [[$worst path] pins]
+  set start [get_full_name [lindex $pins end]]
+  if { $start eq "clk_i" && [llength $pins] > 1 } {
+    set start [get_full_name [lindex $pins end-1]]
+  }
+  set end [get_full_name [$worst pin]]
+  set failing [find_timing_paths -path_delay $kind -corner $corner -to $ends -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  puts [format "%-16s %-4s slack %8.1f ps  failing %6d  %s -> %s" $label $kind $slack \
+    [llength $failing] $start $end]
 }
 
 # SUMMARY
 puts "== summary"
 puts "setup at the slow corner (WC), hold at the fast corner (BC), ideal clocks, no wires"
+set all_ends [concat $data_pins [all_outputs]]
+path_line all $all_ends WC max
+path_line all $all_ends BC min
 foreach unit $units {
   set ends [endpoints_of $unit $data_pins]
   path_line $unit $ends WC max
@@ -69,3 +96,6 @@ foreach unit $units {
 }
 puts "== outputs"
 report_checks -path_delay max -corner WC -to $outputs -fields {fanout} -digits 1
+puts "== all"
+report_checks -path_delay max -corner WC -to $all_ends -fields {fanout} -digits 1
+report_checks -path_delay min -corner BC -to $all_ends -fields {fanout} -digits 1
