@@ -55,9 +55,14 @@ UNITS ?= sgr_det_list sgr_repair sgr_cfar sgr_pcloud sgr_mem_port sgr_cube_write
 floorplan:
 	syn/floorplan_units.sh $(UNITS)
 
+# PNR_TOPS lays out several blocks in turn, each from the same config and SDC.
+PNR_TOPS ?= $(SGR_TOP)
+
 pnr:
 	mkdir -p $(SYN_WORK)
-	TMPDIR=/tmp $(SYN_FLOW) finish
+	for top in $(PNR_TOPS); do \
+		TMPDIR=/tmp $(SYN_FLOW) SGR_TOP=$$top finish || exit 1; \
+	done
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) rtl/*.sv
