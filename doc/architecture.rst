@@ -288,7 +288,7 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
 
 Macro tiles are given as columns x rows. The Doppler window and channel map tables, the FFT delay lines of 64 words and less, and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
 
-The default build maps to 839 macros: 721 fakeregfile_128x64, 12 fakeregfile_64x64, 64 fakeram7_2048x39, 32 fakeram_256x128, 8 fakeram_512x8 and 2 fakeram7_256x32. Yosys (read_slang with ``SYNTHESIS`` defined, flattened) counts the same cells. The plane buffers (576) and the CFAR row memory (41) alone are three quarters of them. We do not expect any floorplan to place 839 macros, and no macro placement of the whole block has been run. The plane buffers and CFAR rows are being re-banked onto one-port macros, and the proposals below would take the detection list and the range FFT from 78 macros to 10.
+The default build maps to 839 macros: 721 fakeregfile_128x64, 12 fakeregfile_64x64, 64 fakeram7_2048x39, 32 fakeram_256x128, 8 fakeram_512x8 and 2 fakeram7_256x32. Yosys (read_slang with ``SYNTHESIS`` defined, flattened) counts the same cells. The plane buffers (576) and the CFAR row memory (41) alone are three quarters of them. We do not expect any floorplan to place 839 macros, and no macro placement of the whole block has been run. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The plane buffers and CFAR rows are being re-banked onto one-port macros, and the proposals below would take the detection list and the range FFT from 78 macros to 10.
 
 Proposed one-port organisations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
