@@ -15,6 +15,23 @@ foreach pin [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ 
   lappend data_pins $pin
 }
 
+# STARTPOINTS
+# The synchronized reset also feeds some logic as data, and with its tree not
+# yet buffered a path from it shows tens of nanoseconds. Those paths are left
+# out here and are timed after placement.
+set start_pins [delete_from_list [all_inputs] [get_ports clk_i]]
+foreach pin [all_registers -clock_pins] {
+  if { ![string match "u_rst_sync.*" [get_full_name $pin]] } {
+    lappend start_pins $pin
+  }
+}
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name =~ fake*" *] \
+  -filter "direction == input"] {
+  if { [regexp {/(clk|rclk)$} [get_full_name $pin]] } {
+    lappend start_pins $pin
+  }
+}
+
 # Cells are grouped by the instance under the top they sit in.
 set units {}
 foreach cell [get_cells *] {
@@ -50,8 +67,9 @@ proc path_line { label ends corner kind } {
     puts [format "%-16s %-4s no endpoints" $label $kind]
     return
   }
-  set worst [worst_of [find_timing_paths -path_delay $kind -corner $corner -to $ends \
-    -group_path_count 1]]
+  global start_pins
+  set worst [worst_of [find_timing_paths -path_delay $kind -corner $corner -from $start_pins \
+    -to $ends -group_path_count 1]]
   if { $worst eq "" } {
     puts [format "%-16s %-4s unconstrained" $label $kind]
     return
@@ -64,8 +82,8 @@ proc path_line { label ends corner kind } {
     set start [get_full_name [lindex $pins end-1]]
   }
   set end [get_full_name [$worst pin]]
-  set failing [find_timing_paths -path_delay $kind -corner $corner -to $ends -slack_max 0 \
-    -group_path_count 1000000 -endpoint_path_count 1]
+  set failing [find_timing_paths -path_delay $kind -corner $corner -from $start_pins -to $ends \
+    -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]
   puts [format "%-16s %-4s slack %8.1f ps  failing %6d  %s -> %s" $label $kind $slack \
     [llength $failing] $start $end]
 }
@@ -92,10 +110,10 @@ foreach unit $units {
     continue
   }
   puts "== $unit"
-  report_checks -path_delay max -corner WC -to $ends -fields {fanout} -digits 1
+  report_checks -path_delay max -corner WC -from $start_pins -to $ends -fields {fanout} -digits 1
 }
 puts "== outputs"
-report_checks -path_delay max -corner WC -to $outputs -fields {fanout} -digits 1
+report_checks -path_delay max -corner WC -from $start_pins -to $outputs -fields {fanout} -digits 1
 puts "== all"
-report_checks -path_delay max -corner WC -to $all_ends -fields {fanout} -digits 1
-report_checks -path_delay min -corner BC -to $all_ends -fields {fanout} -digits 1
+report_checks -path_delay max -corner WC -from $start_pins -to $all_ends -fields {fanout} -digits 1
+report_checks -path_delay min -corner BC -from $start_pins -to $all_ends -fields {fanout} -digits 1
