@@ -65,7 +65,7 @@ module sgr_range_fft
       .in_data_i  (in_i.sample[l]),
       .in_last_i  (transform_last),
       .out_valid_o(lane_out_valid[l]),
-      .out_ready_i(out_ready_i),
+      .out_ready_i(out_ready),
       .out_data_o (lane_out_data[l]),
       .out_index_o(lane_out_index[l]),
       .out_last_o (lane_out_last[l]),
@@ -80,13 +80,16 @@ module sgr_range_fft
   side_t side_head;
   logic side_valid;
   logic side_pop;
+  logic out_valid;
+  logic out_ready;
   logic out_fire;
+  bin_beat_t out_beat;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(SIDE_DEPTH+1)-1:0] side_count;  // not needed, the ready is enough
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign side_in  = '{desc: in_i.desc, pair: in_i.pair, last: in_i.last};
-  assign out_fire = out_valid_o && out_ready_i;
+  assign out_fire = out_valid && out_ready;
   assign side_pop = out_fire && lane_out_last[0];
 
   sgr_fifo #(
@@ -122,17 +125,33 @@ module sgr_range_fft
 
   // OUTPUT
   always_comb begin
-    out_o.desc = side_head.desc;
-    out_o.pair = side_head.pair;
-    out_o.bin = lane_out_index[0];
-    out_o.last = chirp_end;
-    out_o.sample = lane_out_data;
+    out_beat.desc = side_head.desc;
+    out_beat.pair = side_head.pair;
+    out_beat.bin = lane_out_index[0];
+    out_beat.last = chirp_end;
+    out_beat.sample = lane_out_data;
     if (chirp_end && (chirp_ovf_q || transform_ovf)) begin
-      out_o.desc.err.range_overflow = 1'b1;
+      out_beat.desc.err.range_overflow = 1'b1;
     end
   end
 
-  assign out_valid_o = lane_out_valid[0];
+  assign out_valid = lane_out_valid[0];
+
+  // OUTPUT REGISTER
+  // Bins leave through a register slice, so the paths into the cube writer's
+  // tile RAMs start at a flop and not behind the lane FIFO's read multiplexer.
+  sgr_skid #(
+    .WIDTH($bits(bin_beat_t))
+  ) u_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (out_valid),
+    .in_ready_o (out_ready),
+    .in_data_i  (out_beat),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_o)
+  );
 
   // CHECKS
   logic lanes_match;
@@ -145,7 +164,7 @@ module sgr_range_fft
   `SGR_ASSERT(lanes_take_together, lane_in_ready[0] == lane_in_ready[1])
   `SGR_ASSERT(lanes_give_together, lane_out_valid[0] == lane_out_valid[1])
   `SGR_ASSERT(lanes_in_step, lane_out_valid[0] |-> lanes_match)
-  `SGR_ASSERT(descriptor_present, out_valid_o |-> side_valid)
+  `SGR_ASSERT(descriptor_present, out_valid |-> side_valid)
   `SGR_ASSERT(size_legal, in_valid_i |-> 32'(in_i.desc.n_log2) >= $clog2(RANGE_MIN)
                           && 32'(in_i.desc.n_log2) <= MAX_LOG2)
   `SGR_ASSERT(out_held, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
