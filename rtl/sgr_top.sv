@@ -131,17 +131,13 @@ module sgr_top
   err_flags_t [NUM_ERR_SOURCES-1:0] err_flags;
 
   // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
-  /* verilator lint_off UNUSEDSIGNAL */
-  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;  // plane injection unused until the Doppler ports land
-  /* verilator lint_on UNUSEDSIGNAL */
+  ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject;
   ecc_event_t  [NUM_ECC_MEMS-1:0] ecc_event;
 
   // INTERFERENCE REPAIR COUNTS
   logic          repair_count_valid;
   repair_count_t repair_count;
 
-  // Tied off until the Doppler engine drives its ECC events
-  assign ecc_event[ECC_PLANE] = '0;
 
   // LIST OVERFLOW
   logic list_overflow;

@@ -15,7 +15,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
 SEED = 20261220
 UNITS = ["ingress", "repair", "range_fft", "cube_writer", "mem_port", "doppler",
-         "cfar", "det_list", "angle", "pcloud", "ctrl"]
+         "cfar", "det_list", "angle", "pcloud", "ctrl", "tile_buffer", "ecc"]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 HEADER = ("# Deliberate test bugs: every row is a one-line fault that the runner plants\n"
           "# in a copy of rtl/ to show that its test catches it. None of them belongs\n"
@@ -122,9 +122,11 @@ def unit_files():
     return files
 
 
-def candidates():
+def candidates(units=None):
     control, datapath = [], []
     for unit, path in unit_files():
+        if units and unit not in units:
+            continue
         in_logic = False
         in_reset = False
         depth = 0
@@ -211,10 +213,10 @@ def write_table(rows):
             table.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def draw(count):
+def draw(count, units=None):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
-    control, datapath = candidates()
+    control, datapath = candidates(units)
     control = [row for row in control if (row[1], row[2]) not in taken]
     datapath = [row for row in datapath if (row[1], row[2]) not in taken]
     seed = SEED + len(rows)
@@ -274,11 +276,12 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--unit", "--units", dest="units", nargs="*", action="extend")
     run_parser = commands.add_parser("run", help="apply each row to a copy of rtl/ and run its test")
     run_parser.add_argument("--unit", "--units", dest="units", nargs="*", action="extend")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.count, args.units)
         return 0
     return run(args.units)
 
