@@ -224,18 +224,18 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
      - unused bits
    * - chirp buffer banks
      - 8
-     - 1,024 x 128
+     - 1,024 x 137
      - 1P
-     - fakeram_256x128, 1 x 4
+     - fakeram7_256x256, 1 x 4
      - 32
-     - 0
+     - 974,848
    * - tile buffer banks
      - 8
-     - 8,192 x 64
+     - 8,192 x 72
      - 1P
      - fakeram7_2048x39, 2 x 4
      - 64
-     - 114,688
+     - 393,216
    * - range FFT delay lines, stage 1
      - 2
      - 512 x 33
@@ -293,18 +293,18 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
      - 4
      - 8,192
    * - plane buffer banks
-     - 6
-     - 6,144 x 128
+     - 18
+     - 2,048 x 137
+     - 1P
+     - fakeram7_2048x39, 4 x 1
+     - 72
+     - 700,416
+   * - CFAR row slots
+     - 42
+     - 128 x 64
      - 1R1W
-     - fakeregfile_128x64, 2 x 48
-     - 576
-     - 0
-   * - CFAR row memory
-     - 1
-     - 10,496 x 32
-     - 1R1W
-     - fakeregfile_128x64, 2 words a row, 1 x 41
-     - 41
+     - fakeregfile_128x64
+     - 42
      - 0
    * - detection list
      - 1
@@ -351,7 +351,7 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
 
 Macro tiles are given as columns x rows. The Doppler window and channel map tables, the FFT delay lines of 64 words and less, and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
 
-The default build maps to 839 macros: 721 fakeregfile_128x64, 12 fakeregfile_64x64, 64 fakeram7_2048x39, 32 fakeram_256x128, 8 fakeram_512x8 and 2 fakeram7_256x32. Yosys (read_slang with ``SYNTHESIS`` defined, flattened) counts the same cells. The plane buffers (576) and the CFAR row memory (41) alone are three quarters of them. We do not expect any floorplan to place 839 macros, and no macro placement of the whole block has been run. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The plane buffers and CFAR rows are being re-banked onto one-port macros, and the proposals below would take the detection list and the range FFT from 78 macros to 10.
+The default build maps to 336 macros: 146 fakeregfile_128x64, 12 fakeregfile_64x64, 136 fakeram7_2048x39, 32 fakeram7_256x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. No macro placement of the whole block has been run, so we do not know yet whether a floorplan can place 336 macros. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The proposals below would take the detection list and the range FFT from 78 macros to 10.
 
 Proposed one-port organisations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -37,11 +37,11 @@ First review
    * - Whole-word SECDED turned the FFT's 64-bit tile writes and the Doppler's 128-bit writes into read-modify-writes, halving both rates.
      - high
      - The ECC word equals the write granule and each granule is its own bank (128-bit chirp words, 64-bit tile words, 128-bit plane words).
-     - Full-rate checks with the final memory organisation: a 16 x 512 chirp in 4,096 cycles (``dv/unit/range_fft/range_fft_full_rate.f``) and a 128 x 192 plane in 6,148.5 cycles (``dv/unit/doppler/doppler_rate.f``). ECC logic and its injection tests are not built yet.
+     - Full-rate checks with the final memory organisation: a 16 x 512 chirp in 4,096 cycles (``dv/unit/range_fft/range_fft_full_rate.f``) and a 128 x 192 plane in 6,144.3 cycles with ECC on (``dv/unit/doppler/doppler_rate.f``); ECC injection tests of each memory (``dv/unit/ingress/ingress_ecc.f``, ``dv/unit/cube_writer/cube_writer_ecc.f``, ``dv/unit/doppler/doppler_planes_ecc.f``, ``dv/top/ecc_injection.f``).
    * - Header, slot release and frame-done did not wait for the Doppler engine's last writes, so with ``Gr = 1, Tr = 2`` the header's B could return before plane 511's write-back B.
      - medium
      - Doppler-complete (watermark count ``N``, including power rows) gates the header, frame-done and BACK to FREE.
-     - Top-level test with delayed B responses on the Doppler ID and slot reuse (``dv/top/slow_doppler_b.f``), with a five-cell Doppler window because the range window is not built; release conditions in the control unit test and the frame-sequencer proof.
+     - Top-level test with delayed B responses on the Doppler ID and slot reuse (``dv/top/slow_doppler_b.f``), with a five-cell Doppler window and no range test; release conditions in the control unit test and the frame-sequencer proof.
    * - The shadow profile could latch half an update (``L = 256`` with a 128-entry window).
      - medium
      - Staging set and commit bit; a frame request latches only the committed set; a commit in the same cycle gives the old set.
@@ -53,7 +53,7 @@ First review
    * - The envelope loop held a 16 x 16 multiply and a compare in one cycle, about 2.75 ns against 2.78 ns.
      - medium
      - The threshold multiply moves a stage ahead of the compare.
-     - Interference repair is not built yet, so there is no timing run of it.
+     - Per-unit timing estimate of the repair unit, +712 ps at the slow corner (``make floorplan UNITS=sgr_repair``).
    * - Clearing the 1,024-cell angle grid through one write port cost 1,024 cycles per detection.
      - medium
      - Per-cell valid bits cleared in one cycle.
@@ -75,7 +75,7 @@ Second review
    * - A frozen interference envelope locks up when a strong target appears (envelope 200, threshold 4x, tone at 2,000), so every later chirp of that channel is zeroed. An envelope that starts at zero after reset locks up on the first sample.
      - high
      - A burst ends after ``repair_max_burst`` samples and the envelope then tracks again; the envelope is seeded from the first chirp after reset. Both rules are in the specification.
-     - Interference repair is not built yet, so the test is not written.
+     - Repair unit test with a strong target at ten times the settled envelope, bursts longer than ``repair_max_burst`` and repair off then on (``dv/unit/repair/repair_model.f``); top-level interference test (``dv/top/interference_repair.f``).
    * - A profile change can place the new frame's cube over the cube still in the angle engine (N = 512 slot 1 at 48 MiB against N = 1024 slot 0 over 0 to 96 MiB).
      - high
      - DRAM bases moved out of the profile into region registers writable only while idle. A frame is refused when its cube or power map exceeds its region or any two regions overlap.
@@ -154,7 +154,7 @@ The plane buffers in six single-port banks were reviewed in the same way after t
      - Doppler unit tests (``dv/unit/doppler/doppler_rate.f``).
    * - The uncorrectable-error address had a 15-bit word field where 11 bits are used, and the choice among several uncorrectable reads in one cycle was not stated.
      - low
-     - Not changed in this round. The width is kept, and which word is logged is not stated. The known-issues list carries it.
+     - The width is kept. The specification now states the order (compute word, then the low and high half of a write-back beat), which is the order the RTL had.
      - Plane buffer unit test with random double errors (``dv/unit/doppler/doppler_planes_ecc.f``).
    * - The reciprocal of three for the fill address was not given, and a short constant fails at beat 2,048.
      - low

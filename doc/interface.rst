@@ -912,6 +912,8 @@ Each memory reports every cycle the number of corrected and of uncorrectable rea
 
 Here ``w = (chirp mod (64/NUM_RX)) * NUM_RX/2 + pair`` is the word of a channel pair's bin in its tile, and the tiles are filled alternately from tile 0 after reset.
 
+The plane buffers keep every word of four samples (channel group ``g`` of one loop or bin) with 9 check bits, 137 bits in all. The compute read and each half of a write-back beat are checked, so a word counts once when compute reads it and once when write-back reads it. A double error sets ``ecc_double`` for the frame that owns the buffer. The uncorrectable address is ``{buffer, bank, word}`` with the buffer in bits [19:18], the bank ``g mod 6`` in bits [17:15] and the word ``l * NUM_RX / 2 + g / 6`` below. Of several uncorrectable reads in one cycle the compute read is logged, then the low and then the high half of a write-back beat. A single-shot injection goes into the compute result word when one is written in the same cycle as a fill beat, and otherwise into the low word of the fill beat.
+
 An injection flips ``bit_a``, and ``bit_b`` as well with ``two_bits``, of the code word as it is written (bits 0 up are data, the check bits follow). An index past the code word flips nothing. A single shot takes the first write after it is armed. Where several banks are written in that cycle, the lowest-numbered bank takes it. ``injected`` then pulses for one cycle, and the memory takes no further single shot until ``armed`` has been cleared. A continuous injection flips every write of every bank while it is armed, and ``injected`` is set once for each cycle with a write.
 
 Control counts the ECC events of each protected memory ``m`` (0 chirp buffer, 1 tile buffers, 2 plane buffers):

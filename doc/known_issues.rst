@@ -1,46 +1,48 @@
 Known issues
 ============
 
-Each line is a failing test, a missed or unmeasured target, a feature not built yet, or a weakness found by a probe or by reading. A test that fails stays in the suite and is listed in ``dv/known_failing.txt`` with its reason, so that CI reports it as skipped instead of failing.
+Each line is a failing test, a missed or unmeasured target, a feature not built yet, or a weakness found by a probe, a review or by reading. A test that fails stays in the suite and is listed in ``dv/known_failing.txt`` with its reason, so that CI reports it as skipped instead of failing.
 
 Features not built
 ------------------
 
-- Interference detection and the raised-cosine taper are not built. The repair unit passes samples unchanged between DC removal and window, and the repair profile fields have no effect. The two rules that a later design must follow (burst length limit, envelope seeded from data) are in the specification.
-- TDM-MIMO phase correction is not built. ``tdm_en`` and ``tdm_step`` have no effect. The Doppler engine keeps an empty pipeline stage for it.
-- GO and SO CFAR modes, the ordered-statistic range test and the local-peak test are not built. Only CA in Doppler runs, ``cfar_mode`` must be CA and the range and peak enables have no effect.
-- SECDED on the chirp, tile and plane memories is not built, and there are no ECC status or injection registers. The memories already use the ECC granule as their word and bank, and the encoder and decoder modules exist with their own test. ``ecc_double`` is never set.
-- The frame header does not carry the cube slot of the frame, so the top-level testbench infers the slot from cube write addresses.
+- The one-port detection list and the one-port range FFT delay lines are proposals in the architecture notes only. Their review found three faults in the detection list proposal (see the design review), which must be fixed before it is built. Until then the detection list takes 64 fakeregfile macros and the delay lines 14.
+- No coverage is measured, so the coverage target of CI (90% of lines and branches, and the test plan's cover points) is not run.
 
-Targets not measured
---------------------
+Targets missed or not measured
+------------------------------
 
-- The 15 ms latency from a frame's last chirp to its last record is not measured. The top-level tests run small profiles (``N = 128``, ``L = 32``) without full chirp timing, and the 384-chirp run at full timing does not exist yet.
-- The useful-beat ratios (80% during plane reads, 70% during cube writes) are not measured. The memory port counters that give them exist and are checked in the memory-port unit test, but no test reads them over a plane-read or cube-write phase.
-- The range-Doppler accuracy figure (``make test``, ``dv/unit/model/model_figures.f``) is measured on the reference model at the full profile. The top-level tests show the RTL bit-true to the model on small profiles only, not at the full profile.
-- The 360 MHz clock is missed by CFAR in a pre-placement estimate (``make floorplan``, synthesis and the first floorplan step at the slow corner, ideal clocks, no wires): -1,196 ps from the profile inputs and -706 ps from ``frame_slot_q`` to the read address pins of the 82 row-memory macros, through the wrap-around index arithmetic and one gate that drives all 82 macros. The fix is to register the read address in front of the RAM. Nine other units show positive slack in the same estimate (det_list +2 ps, ingress +11 ps, cube writer +11 ps, the rest above +600 ps); the Doppler engine was not run. The whole block has not been synthesized, ``make pnr`` has not been run, and the default build maps to about 780 fakeregfile macros, which is too many to place.
-- The cube writer's tile buffers take 256 fakeram macros and CFAR's 32-bit rows sit in 64-bit regfile macros with half of each unused, because the 1R1W wrapper can only pick fakeregfile.
-- ``make synth`` uses one work folder and all cores, so two blocks cannot be synthesized at the same time.
-- The CI run takes far longer than the 10-minute aim on 2 cores, because the top-level tests need four separate full builds of the block.
+- The 360 MHz clock is not met by the whole block in the one synthesis run made (``make synth``, data pins only before placement): CFAR -1,218 ps (Doppler power row index into the CFAR row input), Doppler -3,870 ps (write-back counter to the plane buffer read address), cube writer -5,735 ps (range FFT output FIFO pointer to the tile RAM data), detection list -137.5 ps (unbuffered fanout, +1,913 ps after buffering in ``make floorplan``). That run took 1 h 55 min and predates the new CFAR, the banked Doppler plane buffers, the ECC in the front end, the RAM wrapper change and the range FFT output register, so it has not been repeated on the current RTL. Per unit, every unit except the Doppler engine meets 360 MHz in ``make floorplan``; the Doppler run did not finish (ABC ran past 40 minutes twice on a loaded machine).
+- Hold at the fast corner is -2.0 ps on 736 endpoints in the synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run.
+- ``make pnr`` has not been run. The block is about 915,000 cells, and CFAR, repair, range FFT and angle engine are each past 40,000 cells, so no unit-by-unit layout list is complete yet.
+- The default build elaborates to 336 macros (Yosys count, run by hand). No floorplan of the whole block has been tried, so whether it can be placed is not known.
+- The release figures in the README were taken by running the release binaries by hand with the plusargs of their ``.f`` files, not through ``make release``. ``make release`` needs about 7 GB for its checker.
+- CI is far over its half-hour aim on two cores. The top-level tests alone take about 37 CPU minutes, and the full CI has not been timed with ``taskset -c 0,1``.
+- The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.4%, only 3.4 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
 -----------------
 
-- No coverage is measured yet.
-- The memory-port proof in ``make formal`` is bounded at depth 20, and within that depth the Doppler client never reaches its 24-tag limit. Unbounded attempts (k-induction with bitwuzla and yices, abc pdr) did not finish in 15 minutes. The detection-list proof runs at ``LIST_DEPTH = 16``, because at 64 the list RAM maps to macros that have no formal model.
-- The formal harnesses read a few unit internals by hierarchical name, so renaming those signals breaks the proofs.
-- The mutant table covers the unit files only, not the shared FFT stage and lane.
-- The Murphi message model found that a slot could be freed while the Doppler engine had not yet left the frame. The sequencer rule against it is in the design and the control unit test, but no top-level test forces that order.
+- The memory-port proof in ``make formal`` is bounded at depth 20, and within that depth the Doppler client never reaches its 24-tag limit. The detection-list proof runs at ``LIST_DEPTH = 16``. The formal harnesses read a few unit internals by hierarchical name.
+- ``scripts/gen_regs.py --check`` finds a stale register header or register table, but CI does not run it.
+- The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
+- The ECC counters' saturation at ``2^32 - 1`` is not tested. The specification does not say how many times a tile or plane buffer word is read, so the top-level ECC test accepts a corrected count of one or more.
+- ``AXI_ERR_INFO`` has a 2-bit client field for five clients. Clients are numbered per direction (the Doppler read is client 0), which the specification does not say, so the error table test checks the client only on writes.
+- The specification does not say whether the stream fault flags of an aborted frame reach ``ERR_STATUS``. The error table test accepts either.
+- The top-level checker does not model chirps of aborted frames passing the repair unit, so no test aborts a frame with repair on.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
-- The range FFT has no reset-under-traffic test of its own. The FFT lane has one.
+- Tests not written: a change from ``N = 1024`` to ``N = 256`` between frames (too slow, covered with 128 to 256), a commit racing a frame start at the top level (covered in the control unit test), and more than 4,096 detections in the default build in CI (``make release`` runs one such frame, CI uses the ``list64`` build).
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
-- Tests not written: an interference burst across a chirp boundary (repair not built), CFAR windows at the range edges and the smallest range window (range CFAR not built), more than 4,096 detections in the default build (too slow in simulation, covered with the 64-entry build), a change from ``N = 1024`` to ``N = 256`` between frames (too slow, covered with 128 to 256), a commit racing a frame start at the top level (the cycle cannot be seen at the ports, covered in the control unit test).
-- The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it. A real synchronous use of an asynchronous reset would not be flagged.
+- The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
 
-Weaknesses found by reading
----------------------------
+Weaknesses found by review or reading
+-------------------------------------
 
-- CFAR decides a row only after ``Gr + Tr`` more rows have arrived, although the range test is not built, and the first row of a new frame waits until the previous frame is fully decided.
+- The Doppler compute read yields to a result write into the same bank, and the yielded word would be lost because the lanes cannot stall. The group spacing means it cannot happen, and no test has seen it, but the yield and its cover point are still in the RTL.
+- A double error on a plane buffer write-back read is credited to the right frame with no spare cycle, because the next fill can take the buffer in the cycle the error is decoded.
+- The repair unit's lookahead queue is about 5,000 flops (33 entries of 152 bits) outside the RAM wrappers. Its channel state save and restore never meet only because ingress sends whole chirps pair by pair, which an assertion checks.
+- CFAR holds ``Gr + Tr`` rows ahead even with the range test off, and runs near 7 cycles per cell at ``L = 32`` because of its fixed cost per row.
+- ``rtl/sgr_ingress.sv`` is about 900 lines, past the 600-line split guideline. Ingress reports frame aborts and ends one cycle later than before, which tightens the port skew limit by a few cycles.
+- ``ERR_STATUS`` bit 19 covers both chirp-buffer overflow and an early frame start, because ingress gives no reason. ``list_overflow`` is derived from the detection list's 16-bit dropped count, which reads 0 after exactly 65,536 drops.
 - The point-cloud writer takes one record every three cycles, against the plan's two, because its free-space count is pipelined.
 - The control unit grants frames with region checks that are two cycles old. No APB sequence can expose this, and an assertion watches for it.
-- The ingress path from the frame grant through overflow and abort to the chirp-buffer write enable is one long combinational path.
