@@ -24,6 +24,7 @@ ci: lint test elab formal mutants-ci
 
 lint:
 	scripts/lint.sh $(BUILDS)
+	python3 scripts/gen_regs.py --check
 
 test:
 	scripts/run_tests.sh

@@ -24,7 +24,6 @@ Verification gaps
 -----------------
 
 - The memory-port proof in ``make formal`` is bounded at depth 20, and within that depth the Doppler client never reaches its 24-tag limit. The detection-list proof runs at ``LIST_DEPTH = 16``. The formal harnesses read a few unit internals by hierarchical name.
-- ``scripts/gen_regs.py --check`` finds a stale register header or register table, but CI does not run it.
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is not tested. The specification does not say how many times a tile or plane buffer word is read, so the top-level ECC test accepts a corrected count of one or more.
 - ``AXI_ERR_INFO`` has a 2-bit client field for five clients. Clients are numbered per direction (the Doppler read is client 0), which the specification does not say, so the error table test checks the client only on writes.
