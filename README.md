@@ -43,7 +43,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, and the generated register files against their source |
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test, ending in a `N passed, N failed` line |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer and the memory port's read tags |
