@@ -205,6 +205,8 @@ Memories
 
 The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a four-entry queue, so a read is issued only against a free queue entry and the rate is kept. The plane buffers encode and decode as described under "Back end".
 
+The CFAR row memory, the detection list and the angle engine's buffers carry neither parity nor SECDED. Each holds data derived within one frame for a short time (a few dozen power rows, one frame's detections, one detection's snapshot and spectrum), so an upset can spoil at most one frame's thresholds or one detection, and the next frame starts from fresh data. The chirp, tile and plane memories hold the raw and transformed samples of every channel, which is where an upset would spread into a whole plane or chirp. Parity alone would only add a flag with no action behind it, and SECDED on these arrays would widen 42 CFAR row macros, 64 list macros and the angle buffers for data that does not outlive the frame.
+
 RAM inventory
 ~~~~~~~~~~~~~
 
