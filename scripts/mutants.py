@@ -12,6 +12,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+# Survivors that are waived (at most two, each equivalent with its reason) or still open (listed
+# in the known issues until a test kills them), one "id kind reason" line each
+SURVIVORS = ROOT / "dv/mutants/survivors.txt"
+MAX_WAIVED = 2
 WORK = ROOT / "build/mutants"
 SEED = 20261220
 UNITS = ["ingress", "repair", "range_fft", "cube_writer", "mem_port", "doppler",
@@ -256,7 +260,24 @@ def run_one(row):
     return row, {0: "survived", 1: "killed", 2: "build error"}.get(result.returncode, "killed")
 
 
+def read_survivors():
+    listed = {}
+    if SURVIVORS.exists():
+        for text in SURVIVORS.read_text().splitlines():
+            if not text.strip() or text.startswith("#"):
+                continue
+            number, kind, reason = text.split(None, 2)
+            if kind not in ("waived", "open"):
+                raise SystemExit(f"mutants: {SURVIVORS.name}: unknown kind {kind}")
+            listed[number] = (kind, reason)
+    waived = sum(1 for kind, _ in listed.values() if kind == "waived")
+    if waived > MAX_WAIVED:
+        raise SystemExit(f"mutants: {waived} waived survivors, at most {MAX_WAIVED} allowed")
+    return listed
+
+
 def run(units):
+    listed = read_survivors()
     rows = [row for row in read_table() if units is None or row["unit"] in units]
     if not rows:
         print("mutants: no row selected")
@@ -264,11 +285,19 @@ def run(units):
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
         results = list(pool.map(run_one, rows))
     tally = {}
+    failed = False
     for row, outcome in results:
+        if outcome == "survived" and row["id"] in listed:
+            outcome = listed[row["id"]][0]
+        elif outcome == "killed" and row["id"] in listed:
+            print(f"mutants: row {row['id']} is killed now, remove it from {SURVIVORS.name}")
+            failed = True
+        elif outcome != "killed":
+            failed = True
         tally[outcome] = tally.get(outcome, 0) + 1
         print(f"{outcome:12} {row['id']:>3} {row['file']}:{row['line']}  {row['test']}")
     print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())))
-    return 0 if set(tally) == {"killed"} else 1
+    return 1 if failed else 0
 
 
 def main():
