@@ -51,6 +51,7 @@ module sgr_range_fft
   logic [NUM_LANES-1:0][MAX_LOG2-1:0] lane_out_index;
   logic [NUM_LANES-1:0] lane_out_last;
   logic [NUM_LANES-1:0] lane_ovf;
+  logic out_ready;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     sgr_fft_lane #(
@@ -81,7 +82,6 @@ module sgr_range_fft
   logic side_valid;
   logic side_pop;
   logic out_valid;
-  logic out_ready;
   logic out_fire;
   bin_beat_t out_beat;
   /* verilator lint_off UNUSEDSIGNAL */

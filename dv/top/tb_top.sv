@@ -43,6 +43,7 @@ module tb_top;
   localparam int unsigned IRQ_FRAME_DROPPED = 1;
   localparam int unsigned IRQ_ERROR = 2;
   localparam logic [15:0] REG_MEM_COUNTERS = 16'h200;
+  localparam logic [15:0] REG_MEM_STAT_CTRL = 16'h084;
   localparam int unsigned CLIENT_CUBE = 0;
   localparam int unsigned CLIENT_DOPPLER_READ = 3;
   localparam int unsigned NUM_AXI_IDS = 1 << AXI_ID_W;
@@ -1026,6 +1027,7 @@ module tb_top;
   // Beats and active cycles of one client, the pair that every ratio is built from
   task automatic read_mem_counters(int unsigned client, output logic [31:0] beats,
                                    output logic [31:0] active);
+    reg_write(REG_MEM_STAT_CTRL, 32'h1);  // snapshot
     reg_read(REG_MEM_COUNTERS + 16'(16 * client), beats);
     reg_read(REG_MEM_COUNTERS + 16'(16 * client + 8), active);
   endtask

@@ -248,6 +248,10 @@
   // Every bit of expected is set, irq_o is high through ERROR, and each set bit clears alone when
   // written with one. Bits in allowed may also be set and are cleared with them. Bits in ignored
   // are left for a later check.
+  // Every frame that completes in the list64 build with this scene keeps more detections than the
+  // list holds, so list_overflow may come with any step that lets a frame finish.
+  localparam logic [31:0] FRAME_LIST_OVERFLOW = 32'h1 << ERR_LIST_OVERFLOW;
+
   task automatic table_expect(logic [31:0] expected, logic [31:0] allowed, string name,
                               logic [31:0] ignored = 0);
     logic [31:0] status;
@@ -337,7 +341,7 @@
     table_done++;
     table_wait_done(1_500_000);
     table_expect(32'h1 << ERR_CHIRP_SHORT | 32'h1 << ERR_CHIRP_LONG | 32'h1 << ERR_SLOT_ERROR |
-                 32'h1 << ERR_EXCESS_CHIRPS, 0, "stream faults");
+                 32'h1 << ERR_EXCESS_CHIRPS, FRAME_LIST_OVERFLOW, "stream faults");
     reg_read(REG_DROPPED_BEATS, value);
     if (value != 3) fail($sformatf("DROPPED_BEATS %0d, expected 3", value));
     reg_read(REG_EXCESS_CHIRPS, value);
@@ -430,7 +434,7 @@
     table_frame_sent();
     table_done++;
     table_wait_done(1_500_000);
-    table_expect(32'h1 << ERR_ABORTED, stream_flags, "early frame start");
+    table_expect(32'h1 << ERR_ABORTED, stream_flags | FRAME_LIST_OVERFLOW, "early frame start");
 
     // chirp buffer overflow, the last port lagging beyond the skew limit; every later beat of the
     // aborted frame is discarded
@@ -438,7 +442,7 @@
     table_frame_sent(40);
     port_skew[NUM_PORTS-1] = 0;
     wait_idle(1_000_000);
-    table_expect(32'h1 << ERR_ABORTED, stream_flags, "chirp buffer overflow");
+    table_expect(32'h1 << ERR_ABORTED, stream_flags | FRAME_LIST_OVERFLOW, "chirp buffer overflow");
 
     // refused while disabled
     reg_write(REG_ERR_ENABLE, 32'h1 << ERR_DISABLED);
@@ -468,7 +472,7 @@
     table_frame_sent();
     table_frame_sent();
     table_refused(2);
-    table_expect(32'h1 << ERR_NO_FREE_SLOT, 0, "no free slot");
+    table_expect(32'h1 << ERR_NO_FREE_SLOT, FRAME_LIST_OVERFLOW, "no free slot");
     u_mem.extra_write_latency_at.delete();
     table_done += 2;
     table_wait_done(2_000_000);
