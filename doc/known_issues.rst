@@ -18,7 +18,7 @@ Targets missed or not measured
 - The default build elaborates to 336 macros (Yosys count, run by hand). No floorplan of the whole block has been tried, so whether it can be placed is not known.
 - The release figures in the README were taken by running the release binaries by hand with the plusargs of their ``.f`` files, not through ``make release``. ``make release`` needs about 7 GB for its checker.
 - CI is far over its half-hour aim on two cores. The top-level tests alone take about 37 CPU minutes, and the full CI has not been timed with ``taskset -c 0,1``.
-- The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.4%, only 3.4 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
+- The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
 -----------------

@@ -69,7 +69,7 @@ Only figures that a make target measured are listed.
 | CFAR with every test on, Td = Tr = 16, L = 256 | at least one cell per 8 cycles | 5.16 cycles per cell | `make test` (dv/unit/cfar/cfar_modes.f) |
 | RTL against the reference model, N = 128, L = 32, three frames | bit-true | bit-true on every stage | `make test` (dv/top/e2e_small.f and the other top-level tests) |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.46 ms worst | `make test` (dv/top/chirp_timing.f) |
-| useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.4% and 89.9% | `make test` (dv/top/chirp_timing.f) |
+| useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
 | last record after the last chirp, full profile, three frames | within 15 ms | 8.80 ms worst | `make release` (dv/top/release/full_profile.f, run by hand with its plusargs) |
 | useful beats, full profile | 80% and 70% | 88.3% and 89.8% | `make release` (dv/top/release/full_profile.f, run by hand) |
 | worst-case frame, 4,096 detections in the far half of range | within 15 ms | 10.48 ms, 86.2% and 90.0% useful beats | `make release` (dv/top/release/far_half_4096.f, run by hand) |
