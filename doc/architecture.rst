@@ -371,7 +371,7 @@ Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 b
 Range FFT delay lines. The two lanes run in lockstep, so in each stage both lanes' delay lines see the same address in every step. One one-port RAM per stage holds both lanes and two consecutive steps in a row (132 bits, half as many rows as the line has words):
 
 - The pointer's low bit splits the steps into even and odd. A row is read on an even step, two steps before its first word is due, and lands in a two-row read register. A row is written on the odd step after its second word was made. So the port serves at most one access per step, and a stalled lane (``en_i`` low) issues none.
-- A word written at step ``t`` is next read for step ``t + D`` with ``D`` the line length, and the row is written by step ``t + 3`` and read again from step ``t + D - 2``. Every line that uses a RAM has ``D`` of 128 or more, and the half-span mode only halves ``D``.
+- A word written at step ``t`` is next read for step ``t + D`` with ``D`` the line length, and the row is written by step ``t + 3`` and read again from step ``t + D - 2``, so the scheme needs ``D`` of 6 or more. The shortest line on a RAM is 64 words, not 128, because the half-span mode runs the 128-word line at 64. The stage asserts the length of every shared line in both modes.
 - Macros: one fakeram7_256x256 for the 512-word lines, two fakeram7_64x256 for the 256-word lines and one fakeram7_64x256 for the 128-word lines, 4 macros against 14 today.
 - ``sgr_fft_stage`` is shared by the Doppler and angle lanes. They keep the per-lane 1R1W line, chosen by a parameter, because their longest line has 128 words.
 
