@@ -10,6 +10,7 @@ rtl/sgr_secded_enc.sv
 rtl/sgr_secded_dec.sv
 rtl/sgr_cmul.sv
 rtl/sgr_fft_twiddle_rom.sv
+rtl/sgr_fft_line.sv
 rtl/sgr_fft_stage.sv
 rtl/sgr_fft_lane.sv
 rtl/sgr_ecc_inject.sv

@@ -4,25 +4,27 @@
 module sgr_fft_lane
   import sgr_pkg::*;
 #(
-  parameter int unsigned MAX_LOG2 = 10
+  parameter int unsigned MAX_LOG2     = 10,
+  parameter int unsigned NUM_CHANNELS = 1,    // channels in lockstep, one handshake
+  parameter bit          ONE_PORT     = 1'b0  // long delay lines on one one-port RAM per stage
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
   // TRANSFORM SETTINGS, SAMPLED WITH THE FIRST SAMPLE
-  input  logic  [ NLOG2_W-1:0] nlog2_i,
-  input  logic  [MAX_LOG2-1:0] scale_i,
+  input  logic  [     NLOG2_W-1:0] nlog2_i,
+  input  logic  [    MAX_LOG2-1:0] scale_i,
   // INPUT, NATURAL ORDER
-  input  logic                 in_valid_i,
-  output logic                 in_ready_o,
-  input  cplx_t                in_data_i,
-  input  logic                 in_last_i,
+  input  logic                     in_valid_i,
+  output logic                     in_ready_o,
+  input  cplx_t [NUM_CHANNELS-1:0] in_data_i,
+  input  logic                     in_last_i,
   // OUTPUT, BIT-REVERSED ORDER
-  output logic                 out_valid_o,
-  input  logic                 out_ready_i,
-  output cplx_t                out_data_o,
-  output logic  [MAX_LOG2-1:0] out_index_o,
-  output logic                 out_last_o,
-  output logic                 ovf_o
+  output logic                     out_valid_o,
+  input  logic                     out_ready_i,
+  output cplx_t [NUM_CHANNELS-1:0] out_data_o,
+  output logic  [    MAX_LOG2-1:0] out_index_o,
+  output logic                     out_last_o,
+  output logic                     ovf_o         // a clip in any channel of the transform
 );
 
   localparam int unsigned MIN_LOG2 = 3;
@@ -32,8 +34,11 @@ module sgr_fft_lane
   localparam int unsigned FLIGHT_W = MAX_LOG2 + 3;
   localparam int unsigned FIFO_DEPTH = 2;
 
+  typedef cplx_t [NUM_CHANNELS-1:0] samples_t;
+  typedef logic [NUM_CHANNELS-1:0] flags_t;
+
   typedef struct packed {
-    cplx_t data;
+    samples_t data;
     logic [MAX_LOG2-1:0] index;
     logic last;
     logic ovf;
@@ -57,7 +62,7 @@ module sgr_fft_lane
 
   // INPUT REGISTER
   logic in_valid_q;
-  cplx_t in_data_q;
+  samples_t in_data_q;
   logic [MAX_LOG2-1:0] in_pos_q;  // position of the next accepted sample
   logic [MAX_LOG2-1:0] in_mask;
   logic [NLOG2_W-1:0] nlog2_q;
@@ -132,25 +137,27 @@ module sgr_fft_lane
   end
 
   // STAGES
-  logic                stage_valid[NUM_STAGES+1];
-  cplx_t               stage_data [NUM_STAGES+1];
-  logic                stage_ovf  [NUM_STAGES+1];
-  logic  [SCALE_W-1:0] stage_scale[NUM_STAGES+1];
+  logic                   stage_valid[NUM_STAGES+1];
+  samples_t               stage_data [NUM_STAGES+1];
+  flags_t                 stage_ovf  [NUM_STAGES+1];
+  logic     [SCALE_W-1:0] stage_scale[NUM_STAGES+1];
 
   assign stage_valid[0] = in_valid_q;
   assign stage_data[0]  = in_data_q;
-  assign stage_ovf[0]   = 1'b0;
+  assign stage_ovf[0]   = '0;
   assign stage_scale[0] = scale_q;
 
   for (genvar k = 0; k < NUM_STAGES; k++) begin : g_stage
     localparam bit RADIX2 = (k == NUM_R22);
 
     sgr_fft_stage #(
-      .SPAN_LOG2(RADIX2 ? 1 : MAX_LOG2 - 2 * k),
-      .MAX_LOG2 (MAX_LOG2),
-      .SCALE_W  (SCALE_W),
-      .SCALE_LSB(2 * k),
-      .RADIX2   (RADIX2)
+      .SPAN_LOG2   (RADIX2 ? 1 : MAX_LOG2 - 2 * k),
+      .MAX_LOG2    (MAX_LOG2),
+      .SCALE_W     (SCALE_W),
+      .SCALE_LSB   (2 * k),
+      .RADIX2      (RADIX2),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .ONE_PORT    (ONE_PORT)
     ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -184,7 +191,7 @@ module sgr_fft_lane
 
   assign final_valid = stage_valid[NUM_STAGES];
   assign out_pos = (final_valid && !out_prev_valid_q) ? '0 : out_pos_q;
-  assign ovf_acc = ((out_pos == '0) ? 1'b0 : ovf_acc_q) || stage_ovf[NUM_STAGES];
+  assign ovf_acc = ((out_pos == '0) ? 1'b0 : ovf_acc_q) || (stage_ovf[NUM_STAGES] != '0);
   assign push = en && final_valid;
 
   always_comb begin

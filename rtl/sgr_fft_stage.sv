@@ -4,30 +4,33 @@
 module sgr_fft_stage
   import sgr_pkg::*;
 #(
-  parameter int unsigned SPAN_LOG2     = 10,    // log2 of the largest span of the stage
-  parameter int unsigned MAX_LOG2      = 10,    // log2 of the largest transform
-  parameter int unsigned SCALE_W       = 11,    // scaling bits, one per butterfly of the lane
-  parameter int unsigned SCALE_LSB     = 0,     // scaling bit of the first butterfly
-  parameter bit          RADIX2        = 1'b0,  // one butterfly, no -j, no twiddles
-  parameter int unsigned RAM_MIN_DEPTH = 32     // shortest delay line placed in a RAM
+  parameter int unsigned SPAN_LOG2          = 10,    // log2 of the largest span of the stage
+  parameter int unsigned MAX_LOG2           = 10,    // log2 of the largest transform
+  parameter int unsigned SCALE_W            = 11,    // scaling bits, one per butterfly of the lane
+  parameter int unsigned SCALE_LSB          = 0,     // scaling bit of the first butterfly
+  parameter bit          RADIX2             = 1'b0,  // one butterfly, no -j, no twiddles
+  parameter int unsigned RAM_MIN_DEPTH      = 32,    // shortest delay line placed in a RAM
+  parameter int unsigned NUM_CHANNELS       = 1,     // channels in lockstep on one control
+  parameter bit          ONE_PORT           = 1'b0,  // long lines on one one-port RAM each
+  parameter int unsigned ONE_PORT_MIN_DEPTH = 128    // shortest line on the shared RAM
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 en_i,         // lane advance
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     en_i,         // lane advance
   // CONFIGURATION, CHANGED ONLY WHILE THE LANE IS EMPTY
-  input  logic  [MAX_LOG2-1:0] size_mask_i,  // transform size minus one
-  input  logic                 active_i,
-  input  logic                 half_i,       // span is half the largest
+  input  logic  [    MAX_LOG2-1:0] size_mask_i,  // transform size minus one
+  input  logic                     active_i,
+  input  logic                     half_i,       // span is half the largest
   // INPUT
-  input  logic                 in_valid_i,   // low for fill samples
-  input  cplx_t                in_data_i,
-  input  logic                 in_ovf_i,     // a clip went into this sample
-  input  logic  [ SCALE_W-1:0] in_scale_i,
+  input  logic                     in_valid_i,   // low for fill samples
+  input  cplx_t [NUM_CHANNELS-1:0] in_data_i,
+  input  logic  [NUM_CHANNELS-1:0] in_ovf_i,     // a clip went into this sample
+  input  logic  [     SCALE_W-1:0] in_scale_i,
   // OUTPUT
-  output logic                 out_valid_o,
-  output cplx_t                out_data_o,
-  output logic                 out_ovf_o,
-  output logic  [ SCALE_W-1:0] out_scale_o
+  output logic                     out_valid_o,
+  output cplx_t [NUM_CHANNELS-1:0] out_data_o,
+  output logic  [NUM_CHANNELS-1:0] out_ovf_o,
+  output logic  [     SCALE_W-1:0] out_scale_o
 );
 
   localparam int unsigned NUM_BFLY = RADIX2 ? 1 : 2;
@@ -39,6 +42,8 @@ module sgr_fft_stage
     logic  ovf;
     cplx_t data;
   } word_t;
+
+  typedef word_t [NUM_CHANNELS-1:0] step_t;
 
   function automatic logic [SAMPLE_W:0] scale_sat(logic signed [BFLY_W-1:0] value, logic scale);
     logic signed [BFLY_W-1:0] scaled;
@@ -54,12 +59,15 @@ module sgr_fft_stage
 
   // LINKS BETWEEN BUTTERFLIES
   logic                link_valid[NUM_BFLY+1];
-  word_t               link_word [NUM_BFLY+1];
+  step_t               link_word [NUM_BFLY+1];
   logic  [SCALE_W-1:0] link_scale[NUM_BFLY+1];
 
   assign link_valid[0] = in_valid_i;
-  assign link_word[0]  = '{ovf: in_ovf_i, data: in_data_i};
   assign link_scale[0] = in_scale_i;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_link
+    assign link_word[0][c] = '{ovf: in_ovf_i[c], data: in_data_i[c]};
+  end
 
   // BUTTERFLIES
   for (genvar b = 0; b < NUM_BFLY; b++) begin : g_bfly
@@ -68,10 +76,11 @@ module sgr_fft_stage
     localparam int unsigned HALF_TAP = (DEPTH > 1) ? DEPTH / 2 - 1 : 0;
     localparam int unsigned HELD_W = $clog2(DEPTH + 1);
     localparam bit ROTATE = (b == 1);
+    localparam bit USE_ONE_PORT = ONE_PORT && DEPTH >= ONE_PORT_MIN_DEPTH;
     localparam bit USE_RAM = DEPTH >= RAM_MIN_DEPTH;
 
     logic in_valid;
-    word_t in_word;
+    step_t in_word;
     logic [MAX_LOG2-1:0] pos;
     logic [MAX_LOG2-1:0] pos_q;
     logic prev_valid_q;
@@ -82,12 +91,14 @@ module sgr_fft_stage
     logic [HELD_W-1:0] held_q;  // valid differences waiting in the delay line
     logic [HELD_W-1:0] held_d;
     logic [SCALE_W-1:0] scale_q;
-    word_t line_in;
-    word_t line_out;
+    step_t line_in;
+    step_t line_out;
+    step_t sums;
+    step_t diffs;
     logic out_valid_d;
     logic out_valid_q;
-    word_t out_word_d;
-    word_t out_word_q;
+    step_t out_word_d;
+    step_t out_word_q;
 
     assign in_valid = link_valid[b];
     assign in_word = link_word[b];
@@ -107,28 +118,34 @@ module sgr_fft_stage
     end
 
     // ARITHMETIC
-    logic signed [BFLY_W-1:0] a_i;
-    logic signed [BFLY_W-1:0] a_q;
-    logic signed [BFLY_W-1:0] b_i;
-    logic signed [BFLY_W-1:0] b_q;
-    logic [SAMPLE_W:0] sum_i;
-    logic [SAMPLE_W:0] sum_q;
-    logic [SAMPLE_W:0] diff_i;
-    logic [SAMPLE_W:0] diff_q;
     logic scale;
-    logic flag;
 
     assign scale = scale_q[SCALE_LSB+b];
-    assign a_i = BFLY_W'(line_out.data.i);
-    assign a_q = BFLY_W'(line_out.data.q);
-    assign b_i = rotate ? BFLY_W'(in_word.data.q) : BFLY_W'(in_word.data.i);
-    assign b_q = rotate ? -BFLY_W'(in_word.data.i) : BFLY_W'(in_word.data.q);
-    assign sum_i = scale_sat(a_i + b_i, scale);
-    assign sum_q = scale_sat(a_q + b_q, scale);
-    assign diff_i = scale_sat(a_i - b_i, scale);
-    assign diff_q = scale_sat(a_q - b_q, scale);
-    assign flag = line_out.ovf || in_word.ovf ||
-        sum_i[SAMPLE_W] || sum_q[SAMPLE_W] || diff_i[SAMPLE_W] || diff_q[SAMPLE_W];
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+      logic signed [BFLY_W-1:0] a_i;
+      logic signed [BFLY_W-1:0] a_q;
+      logic signed [BFLY_W-1:0] b_i;
+      logic signed [BFLY_W-1:0] b_q;
+      logic [SAMPLE_W:0] sum_i;
+      logic [SAMPLE_W:0] sum_q;
+      logic [SAMPLE_W:0] diff_i;
+      logic [SAMPLE_W:0] diff_q;
+      logic flag;
+
+      assign a_i = BFLY_W'(line_out[c].data.i);
+      assign a_q = BFLY_W'(line_out[c].data.q);
+      assign b_i = rotate ? BFLY_W'(in_word[c].data.q) : BFLY_W'(in_word[c].data.i);
+      assign b_q = rotate ? -BFLY_W'(in_word[c].data.i) : BFLY_W'(in_word[c].data.q);
+      assign sum_i = scale_sat(a_i + b_i, scale);
+      assign sum_q = scale_sat(a_q + b_q, scale);
+      assign diff_i = scale_sat(a_i - b_i, scale);
+      assign diff_q = scale_sat(a_q - b_q, scale);
+      assign flag = line_out[c].ovf || in_word[c].ovf ||
+          sum_i[SAMPLE_W] || sum_q[SAMPLE_W] || diff_i[SAMPLE_W] || diff_q[SAMPLE_W];
+      assign sums[c] = '{ovf: flag, data: '{q: sum_q[SAMPLE_W-1:0], i: sum_i[SAMPLE_W-1:0]}};
+      assign diffs[c] = '{ovf: flag, data: '{q: diff_q[SAMPLE_W-1:0], i: diff_i[SAMPLE_W-1:0]}};
+    end
 
     // DATA ROUTING
     always_comb begin
@@ -146,8 +163,8 @@ module sgr_fft_stage
         end
       end else begin
         out_valid_d = in_valid;
-        out_word_d = '{ovf: flag, data: '{q: sum_q[SAMPLE_W-1:0], i: sum_i[SAMPLE_W-1:0]}};
-        line_in = '{ovf: flag, data: '{q: diff_q[SAMPLE_W-1:0], i: diff_i[SAMPLE_W-1:0]}};
+        out_word_d = sums;
+        line_in = diffs;
         if (in_valid) begin
           held_d = held_q + HELD_W'(1);
         end
@@ -155,7 +172,20 @@ module sgr_fft_stage
     end
 
     // DELAY LINE
-    if (USE_RAM) begin : g_ram
+    if (USE_ONE_PORT) begin : g_one_port
+      sgr_fft_line #(
+        .WIDTH($bits(step_t)),
+        .DEPTH(DEPTH)
+      ) u_line (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (en_i),
+        .half_i(half_i),
+        .in_i  (line_in),
+        .out_o (line_out)
+      );
+
+    end else if (USE_RAM) begin : g_ram
       logic [DELAY_LOG2-1:0] ptr_q;
       logic [DELAY_LOG2-1:0] ptr_mask;
       logic [DELAY_LOG2-1:0] wr_addr;
@@ -174,21 +204,24 @@ module sgr_fft_stage
         end
       end
 
-      sgr_ram_1r1w #(
-        .WIDTH(WORD_W),
-        .DEPTH(DEPTH)
-      ) u_line (
-        .clk_i    (clk_i),
-        .rd_en_i  (en_i),
-        .rd_addr_i(ptr_next),
-        .rd_data_o(line_out),
-        .wr_en_i  (en_i),
-        .wr_addr_i(wr_addr),
-        .wr_data_i(line_in)
-      );
+      // One RAM per channel keeps lines of up to 4,096 bits in flops.
+      for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+        sgr_ram_1r1w #(
+          .WIDTH(WORD_W),
+          .DEPTH(DEPTH)
+        ) u_line (
+          .clk_i    (clk_i),
+          .rd_en_i  (en_i),
+          .rd_addr_i(ptr_next),
+          .rd_data_o(line_out[c]),
+          .wr_en_i  (en_i),
+          .wr_addr_i(wr_addr),
+          .wr_data_i(line_in[c])
+        );
+      end
 
     end else begin : g_flops
-      word_t line_q[DEPTH];
+      step_t line_q[DEPTH];
 
       always_ff @(posedge clk_i) begin
         if (en_i) begin
@@ -246,7 +279,7 @@ module sgr_fft_stage
     localparam int unsigned CMUL_LATENCY = 3;
 
     logic in_valid;
-    word_t in_word;
+    step_t in_word;
     logic [MAX_LOG2-1:0] pos;
     logic [MAX_LOG2-1:0] pos_q;
     logic prev_valid_q;
@@ -289,14 +322,11 @@ module sgr_fft_stage
     // PIPELINE
     logic [SPAN_LOG2-1:0] addr_q;
     logic addr_valid_q;
-    word_t addr_word_q;
+    step_t addr_word_q;
     logic rom_valid_q;
-    word_t rom_word_q;
+    step_t rom_word_q;
     cplx_t twiddle;
     logic [CMUL_LATENCY-1:0] mul_valid_q;
-    logic [CMUL_LATENCY-1:0] mul_ovf_q;
-    cplx_t product_data;
-    logic product_ovf;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -323,7 +353,6 @@ module sgr_fft_stage
         addr_q <= addr_d;
         addr_word_q <= in_word;
         rom_word_q <= addr_word_q;
-        mul_ovf_q <= {mul_ovf_q[CMUL_LATENCY-2:0], rom_word_q.ovf};
       end
     end
 
@@ -336,36 +365,51 @@ module sgr_fft_stage
       .data_o(twiddle)
     );
 
-    sgr_cmul #(
-      .SHIFT(14)
-    ) u_cmul (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (en_i),
-      .a_i   (rom_word_q.data),
-      .b_i   (twiddle),
-      .p_o   (product_data),
-      .ovf_o (product_ovf)
-    );
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+      logic [CMUL_LATENCY-1:0] mul_ovf_q;
+      logic product_ovf;
+
+      always_ff @(posedge clk_i) begin
+        if (en_i) begin
+          mul_ovf_q <= {mul_ovf_q[CMUL_LATENCY-2:0], rom_word_q[c].ovf};
+        end
+      end
+
+      sgr_cmul #(
+        .SHIFT(14)
+      ) u_cmul (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (en_i),
+        .a_i   (rom_word_q[c].data),
+        .b_i   (twiddle),
+        .p_o   (out_data_o[c]),
+        .ovf_o (product_ovf)
+      );
+
+      assign out_ovf_o[c] = mul_ovf_q[CMUL_LATENCY-1] || product_ovf;
+    end
 
     assign out_valid_o = mul_valid_q[CMUL_LATENCY-1];
-    assign out_data_o  = product_data;
-    assign out_ovf_o   = mul_ovf_q[CMUL_LATENCY-1] || product_ovf;
     assign out_scale_o = scale_q;
 
     `SGR_ASSERT(ends_on_boundary, en_i && prev_valid_q && !in_valid |-> pos_q == '0)
 
   end else begin : g_no_twiddle
     assign out_valid_o = link_valid[NUM_BFLY];
-    assign out_data_o  = link_word[NUM_BFLY].data;
-    assign out_ovf_o   = link_word[NUM_BFLY].ovf;
     assign out_scale_o = link_scale[NUM_BFLY];
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+      assign out_data_o[c] = link_word[NUM_BFLY][c].data;
+      assign out_ovf_o[c]  = link_word[NUM_BFLY][c].ovf;
+    end
   end
 
   // CHECKS
   `SGR_ASSERT_INIT(span_legal,
                    SPAN_LOG2 >= 1 && SPAN_LOG2 <= MAX_LOG2 && (!RADIX2 || SPAN_LOG2 == 1))
   `SGR_ASSERT_INIT(scale_fits, SCALE_LSB + NUM_BFLY <= SCALE_W)
+  `SGR_ASSERT_INIT(channels_legal, NUM_CHANNELS >= 1)
   `SGR_ASSERT_KNOWN(en_known, en_i)
   `SGR_ASSERT_KNOWN(out_valid_known, out_valid_o)
 

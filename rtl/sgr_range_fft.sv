@@ -18,7 +18,7 @@ module sgr_range_fft
 );
 
   localparam int unsigned MAX_LOG2 = RANGE_W;
-  localparam int unsigned NUM_LANES = 2;
+  localparam int unsigned NUM_LANES = 2;  // channels 2j and 2j + 1
   localparam int unsigned SIDE_DEPTH = 4;
 
   typedef struct packed {
@@ -33,46 +33,46 @@ module sgr_range_fft
   logic transform_last;
   logic lane_in_valid;
   logic side_ready;
-  logic [NUM_LANES-1:0] lane_in_ready;
+  logic lane_in_ready;
   logic in_fire;
 
   assign scale = MAX_LOG2'(ctx_i[in_i.desc.slot].prof.range_scale);
   assign last_index = MAX_LOG2'((1 << in_i.desc.n_log2) - 1);
   assign transform_last = (in_i.index == last_index);
   assign lane_in_valid = in_valid_i && side_ready;
-  assign in_ready_o = lane_in_ready[0] && side_ready;
+  assign in_ready_o = lane_in_ready && side_ready;
   assign in_fire = in_valid_i && in_ready_o;
 
   // LANES
-  // Both lanes get the same controls and so stay in step, and lane 0 speaks
-  // for both on the handshakes.
-  logic [NUM_LANES-1:0] lane_out_valid;
+  // The two lanes share their control and handshakes, so each stage keeps
+  // both lanes' long delay lines in one one-port RAM.
+  logic lane_out_valid;
   cplx_t [NUM_LANES-1:0] lane_out_data;
-  logic [NUM_LANES-1:0][MAX_LOG2-1:0] lane_out_index;
-  logic [NUM_LANES-1:0] lane_out_last;
-  logic [NUM_LANES-1:0] lane_ovf;
+  logic [MAX_LOG2-1:0] lane_out_index;
+  logic lane_out_last;
+  logic lane_ovf;
   logic out_ready;
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    sgr_fft_lane #(
-      .MAX_LOG2(MAX_LOG2)
-    ) u_lane (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .nlog2_i    (in_i.desc.n_log2),
-      .scale_i    (scale),
-      .in_valid_i (lane_in_valid),
-      .in_ready_o (lane_in_ready[l]),
-      .in_data_i  (in_i.sample[l]),
-      .in_last_i  (transform_last),
-      .out_valid_o(lane_out_valid[l]),
-      .out_ready_i(out_ready),
-      .out_data_o (lane_out_data[l]),
-      .out_index_o(lane_out_index[l]),
-      .out_last_o (lane_out_last[l]),
-      .ovf_o      (lane_ovf[l])
-    );
-  end
+  sgr_fft_lane #(
+    .MAX_LOG2    (MAX_LOG2),
+    .NUM_CHANNELS(NUM_LANES),
+    .ONE_PORT    (1'b1)
+  ) u_lanes (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .nlog2_i    (in_i.desc.n_log2),
+    .scale_i    (scale),
+    .in_valid_i (lane_in_valid),
+    .in_ready_o (lane_in_ready),
+    .in_data_i  (in_i.sample),
+    .in_last_i  (transform_last),
+    .out_valid_o(lane_out_valid),
+    .out_ready_i(out_ready),
+    .out_data_o (lane_out_data),
+    .out_index_o(lane_out_index),
+    .out_last_o (lane_out_last),
+    .ovf_o      (lane_ovf)
+  );
 
   // TRANSFORM DESCRIPTORS
   // The descriptor of a channel pair is taken from its last beat, which
@@ -90,7 +90,7 @@ module sgr_range_fft
 
   assign side_in  = '{desc: in_i.desc, pair: in_i.pair, last: in_i.last};
   assign out_fire = out_valid && out_ready;
-  assign side_pop = out_fire && lane_out_last[0];
+  assign side_pop = out_fire && lane_out_last;
 
   sgr_fifo #(
     .WIDTH($bits(side_t)),
@@ -112,8 +112,8 @@ module sgr_range_fft
   logic chirp_ovf_q;  // clips of the earlier pairs of this chirp
   logic chirp_end;
 
-  assign transform_ovf = lane_ovf[0] || lane_ovf[1];
-  assign chirp_end = lane_out_last[0] && side_head.last;
+  assign transform_ovf = lane_ovf;
+  assign chirp_end = lane_out_last && side_head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +127,7 @@ module sgr_range_fft
   always_comb begin
     out_beat.desc = side_head.desc;
     out_beat.pair = side_head.pair;
-    out_beat.bin = lane_out_index[0];
+    out_beat.bin = lane_out_index;
     out_beat.last = chirp_end;
     out_beat.sample = lane_out_data;
     if (chirp_end && (chirp_ovf_q || transform_ovf)) begin
@@ -135,7 +135,7 @@ module sgr_range_fft
     end
   end
 
-  assign out_valid = lane_out_valid[0];
+  assign out_valid = lane_out_valid;
 
   // OUTPUT REGISTER
   // Bins leave through a register slice, so the paths into the cube writer's
@@ -154,16 +154,8 @@ module sgr_range_fft
   );
 
   // CHECKS
-  logic lanes_match;
-
-  assign lanes_match = (lane_out_index[0] == lane_out_index[1]) &&
-      (lane_out_last[0] == lane_out_last[1]);
-
   `SGR_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `SGR_ASSERT_KNOWN(in_ready_known, in_ready_o)
-  `SGR_ASSERT(lanes_take_together, lane_in_ready[0] == lane_in_ready[1])
-  `SGR_ASSERT(lanes_give_together, lane_out_valid[0] == lane_out_valid[1])
-  `SGR_ASSERT(lanes_in_step, lane_out_valid[0] |-> lanes_match)
   `SGR_ASSERT(descriptor_present, out_valid |-> side_valid)
   `SGR_ASSERT(size_legal, in_valid_i |-> 32'(in_i.desc.n_log2) >= $clog2(RANGE_MIN)
                           && 32'(in_i.desc.n_log2) <= MAX_LOG2)

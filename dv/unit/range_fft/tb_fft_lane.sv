@@ -1,5 +1,6 @@
 module tb_fft_lane #(
-  parameter int unsigned MAX_LOG2 = 10
+  parameter int unsigned MAX_LOG2 = 10,
+  parameter bit          ONE_PORT = 1'b0
 );
   import sgr_pkg::*;
 
@@ -28,7 +29,8 @@ module tb_fft_lane #(
   logic ovf;
 
   sgr_fft_lane #(
-    .MAX_LOG2(MAX_LOG2)
+    .MAX_LOG2(MAX_LOG2),
+    .ONE_PORT(ONE_PORT)
   ) dut (
     .clk_i      (clk),
     .rst_ni     (rst_n),

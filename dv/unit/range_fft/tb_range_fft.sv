@@ -108,11 +108,13 @@ module tb_range_fft;
   // CLOCK COUNT AND WATCHDOG
   int unsigned cycle = 0;
   int unsigned stall_pct = 0;
+  logic pattern = 1'b0;
 
   initial begin
     if (!$value$plusargs("stall=%d", stall_pct)) begin
       stall_pct = 0;
     end
+    pattern = $test$plusargs("pattern");
   end
 
   always @(posedge clk) begin
@@ -134,6 +136,76 @@ module tb_range_fft;
   logic mid_reset = 1'b0;  // the mid-traffic reset is asserted
   logic release_next = 1'b0;  // it ends at the next edge
   logic reset_done = 1'b0;
+
+  // STALL PATTERN
+  // With +pattern the random stalls give way to a fixed schedule on both
+  // sides. Runs of 1 to 7 beats alternate with pauses of 1 to 3 cycles, so a
+  // pause falls on every step phase of every stage, and every PAUSE_LONG_EVERY-th
+  // pause lasts PAUSE_LONG cycles, longer than any transform.
+  localparam int unsigned PAUSE_LONG = 600;
+  localparam int unsigned PAUSE_LONG_EVERY = 97;
+
+  typedef struct {
+    int unsigned run_left;
+    int unsigned pause_left;
+    int unsigned pauses;
+  } pause_t;
+
+  pause_t in_pause = '{run_left: 1, pause_left: 0, pauses: 0};
+  pause_t out_pause = '{run_left: 3, pause_left: 0, pauses: 0};
+
+  function automatic pause_t pause_step(pause_t state, logic fire, int unsigned run_max);
+    pause_t next;
+    next = state;
+    if (state.pause_left > 0) begin
+      next.pause_left--;
+    end else if (fire) begin
+      if (state.run_left <= 1) begin
+        next.pauses++;
+        next.pause_left = (next.pauses % PAUSE_LONG_EVERY == 0) ? PAUSE_LONG : 1 + next.pauses % 3;
+        next.run_left = 1 + next.pauses % run_max;
+      end else begin
+        next.run_left--;
+      end
+    end
+    return next;
+  endfunction
+
+  always @(posedge clk) begin
+    if (pattern && rst_n) begin
+      in_pause  <= pause_step(in_pause, in_valid && in_ready, 7);
+      out_pause <= pause_step(out_pause, out_valid && out_ready, 5);
+    end
+  end
+
+  // Lane stalls with samples inside, by the parity of the step that waits on
+  // the first shared delay line, and the longest stall.
+  int unsigned stalls_even = 0;
+  int unsigned stalls_odd = 0;
+  int unsigned stall_run = 0;
+  int unsigned stall_run_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!dut.u_lanes.en && dut.u_lanes.flight_q != 0) begin
+        if (dut.u_lanes.g_stage[0].u_stage.g_bfly[0].g_one_port.u_line.odd) begin
+          stalls_odd <= stalls_odd + 1;
+        end else begin
+          stalls_even <= stalls_even + 1;
+        end
+        stall_run <= stall_run + 1;
+        if (stall_run + 1 > stall_run_max) begin
+          stall_run_max <= stall_run + 1;
+        end
+      end else begin
+        stall_run <= 0;
+      end
+    end
+  end
+
+  function automatic logic offer_now();
+    return pattern ? (in_pause.pause_left == 0) : ($urandom_range(99) >= stall_pct);
+  endfunction
 
   // DRIVER
   // A frame's profile goes into its slot only after the frame that used the
@@ -169,7 +241,7 @@ module tb_range_fft;
       ctx[chirp_words[c][4]].prof.n_log2 <= NLOG2_W'(n_log2);
       ctx[chirp_words[c][4]].prof.range_scale <= chirp_words[c][41:32];
     end
-    in_valid <= ($urandom_range(99) >= stall_pct);
+    in_valid <= offer_now();
     in_beat.desc <= descriptor(c);
     in_beat.pair <= PAIR_W'(b >> n_log2);
     in_beat.index <= RANGE_W'(b & ((1 << n_log2) - 1));
@@ -234,7 +306,7 @@ module tb_range_fft;
     if (!rst_n) begin
       out_ready <= 1'b0;
     end else begin
-      out_ready <= ($urandom_range(99) >= stall_pct);
+      out_ready <= pattern ? (out_pause.pause_left == 0) : ($urandom_range(99) >= stall_pct);
     end
   end
 
@@ -350,6 +422,7 @@ module tb_range_fft;
     wait (check_c == num_chirps);
     repeat (10) @(posedge clk);
     $fclose(dump);
+    $display("last beat out at cycle %0d", end_cycle[num_chirps-1]);
     if (out_valid) begin
       errors++;
       $display("output valid after the last expected beat");
@@ -385,7 +458,7 @@ module tb_range_fft;
       $display("%0d x %0d chirps: %0d cycles per chirp over %0d chirps, %0d cycles first beat in to last beat out",
                2 * NUM_PAIRS, 1 << size_log2(run_first), per_chirp, run_length + 1,
                end_cycle[run_first] - accept_cycle[run_first]);
-      if (stall_pct == 0 && NUM_PAIRS == 8 && size_log2(run_first) == 9) begin
+      if (stall_pct == 0 && !pattern && NUM_PAIRS == 8 && size_log2(run_first) == 9) begin
         rate_checked = 1'b1;
         if (per_chirp > CHIRP_CYCLES_MAX) begin
           errors++;
@@ -395,6 +468,16 @@ module tb_range_fft;
     end
     if (!rate_checked) begin
       $display("chirp rate not checked: needs 16 channels, 512 points and no stalls");
+    end
+    if (pattern) begin
+      $display("stall pattern: %0d input pauses, %0d output holds", in_pause.pauses,
+               out_pause.pauses);
+      $display("lane stalled %0d cycles before an even step and %0d before an odd one, longest %0d",
+               stalls_even, stalls_odd, stall_run_max);
+      if (stalls_even == 0 || stalls_odd == 0 || stall_run_max < PAUSE_LONG / 2) begin
+        errors++;
+        $display("stall pattern missed a step phase or the long stall");
+      end
     end
 
     if (reset_chirp >= 0) begin
