@@ -238,27 +238,27 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
      - fakeram7_2048x39, 2 x 4
      - 64
      - 393,216
-   * - range FFT delay lines, stage 1
+   * - range FFT delay line, 512 words
+     - 1
+     - 256 x 132
+     - 1P
+     - fakeram7_256x256
+     - 1
+     - 31,744
+   * - range FFT delay line, 256 words
+     - 1
+     - 128 x 132
+     - 1P
+     - fakeram7_64x256, 1 x 2
      - 2
-     - 512 x 33
-     - 1R1W
-     - fakeregfile_128x64, 1 x 4
-     - 8
      - 15,872
-   * - range FFT delay lines, stage 2
-     - 2
-     - 256 x 33
-     - 1R1W
-     - fakeregfile_128x64, 1 x 2
-     - 4
+   * - range FFT delay line, 128 words
+     - 1
+     - 64 x 132
+     - 1P
+     - fakeram7_64x256
+     - 1
      - 7,936
-   * - range FFT delay lines, stage 3
-     - 2
-     - 128 x 33
-     - 1R1W
-     - fakeregfile_128x64
-     - 2
-     - 3,968
    * - Doppler FFT delay lines, stage 1
      - 4
      - 128 x 33
@@ -353,7 +353,7 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
 
 Macro tiles are given as columns x rows. The Doppler window and channel map tables, the FFT delay lines of 64 words and less, and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
 
-The default build maps to 336 macros: 146 fakeregfile_128x64, 12 fakeregfile_64x64, 136 fakeram7_2048x39, 32 fakeram7_256x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. No macro placement of the whole block has been run, so we do not know yet whether a floorplan can place 336 macros. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The proposals below would take the detection list and the range FFT from 78 macros to 10.
+The default build maps to 326 macros: 132 fakeregfile_128x64, 12 fakeregfile_64x64, 136 fakeram7_2048x39, 33 fakeram7_256x256, 3 fakeram7_64x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. No macro placement of the whole block has been run, so we do not know yet whether a floorplan can place 326 macros. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The range FFT delay lines below went from 14 macros to 4, and the detection list proposal would take the list from 64 macros to 6.
 
 Proposed one-port organisations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -368,12 +368,15 @@ Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 b
 - When the RAM holds no complete row and the write register holds one entry, the reader takes that entry straight from the register and the register empties. A lone entry is never written as a half row, so the capacity stays ``LIST_DEPTH`` entries and order is kept, because every row in the RAM is older than the register.
 - The full count is kept in entries. A pair is only written when its row is free, so CFAR is held back at ``LIST_DEPTH`` entries exactly as today.
 
-Range FFT delay lines. The two lanes run in lockstep, so in each stage both lanes' delay lines see the same address in every step. One one-port RAM per stage holds both lanes and two consecutive steps in a row (132 bits, half as many rows as the line has words):
+Range FFT delay lines. The two lanes run in lockstep, so the range FFT builds them as one ``sgr_fft_lane`` of two channels on one control, and in every step both channels' delay lines see the same address. With the stage's ``ONE_PORT`` parameter set, every line of 128 words or more sits in ``sgr_fft_line``, one one-port RAM that holds both channels and two consecutive steps in a row (132 bits, half as many rows as the line has words):
 
-- The pointer's low bit splits the steps into even and odd. A row is read on an even step, two steps before its first word is due, and lands in a two-row read register. A row is written on the odd step after its second word was made. So the port serves at most one access per step, and a stalled lane (``en_i`` low) issues none.
-- A word written at step ``t`` is next read for step ``t + D`` with ``D`` the line length, and the row is written by step ``t + 3`` and read again from step ``t + D - 2``, so the scheme needs ``D`` of 6 or more. The shortest line on a RAM is 64 words, not 128, because the half-span mode runs the 128-word line at 64. The stage asserts the length of every shared line in both modes.
-- Macros: one fakeram7_256x256 for the 512-word lines, two fakeram7_64x256 for the 256-word lines and one fakeram7_64x256 for the 128-word lines, 4 macros against 14 today.
-- ``sgr_fft_stage`` is shared by the Doppler and angle lanes. They keep the per-lane 1R1W line, chosen by a parameter, because their longest line has 128 words.
+- The pointer's low bit splits the steps into even and odd. An even step reads the row whose words are due two and three steps later. The RAM holds its output until the next read, so the odd step that follows takes the row into a one-row read register, however long the lane stalled in between.
+- A half-row register keeps the word of an even step, and the odd step after it completes a row register. The next odd step writes that row. So the port serves exactly one access per step, and a stalled lane (``en_i`` low) issues none.
+- A word written at step ``t`` is next read for step ``t + D`` with ``D`` the line length, and the row is written by step ``t + 3`` and read again from step ``t + D - 2``, so the scheme needs ``D`` of 6 or more. The shortest line on a RAM is 64 words, not 128, because the half-span mode runs the 128-word line at 64. The line asserts its length in both modes, one access per step and a read register that is never overrun.
+- The delay is that of the per-lane 1R1W line, so the lane outputs are bit-exact and cycle-exact with the old organisation and the chirp rate is unchanged.
+- Lines of 64 words and less keep one 1R1W wrapper per channel, which holds them in flops (2,112 bits each). A shared 64-word line would be 4,224 bits and take a macro.
+- Macros: one fakeram7_256x256 for the 512-word line, two fakeram7_64x256 for the 256-word line and one fakeram7_64x256 for the 128-word line, 4 macros against 14 before.
+- ``sgr_fft_stage`` is shared by the Doppler and angle lanes. They leave ``ONE_PORT`` clear and keep the per-lane 1R1W line, because their longest line has 128 words.
 
 We keep the angle engine's buffers on 1R1W macros. Each is 32 Kbit or less and packed without unused bits, and splitting the grid and transpose banks into one-port RAMs per buffer would give the same number of macros (and save two on the snapshot buffer).
 

@@ -188,6 +188,6 @@ Two proposals to take the detection list and the range FFT delay lines onto one-
      - Not built, so no test.
    * - The delay-line note gave 128 words as the shortest RAM-backed line, but the half-span mode runs the 128-word line at 64.
      - low
-     - The scheme needs a line of six or more, and the proposal is to assert it.
-     - Not built, so no test.
+     - The note gives 64 words. The scheme needs a line of six or more, which the shared line asserts for its length in both modes.
+     - Assertions ``depth_legal`` and ``length_legal`` of ``sgr_fft_line`` in every range FFT test. N = 128 runs the 128-word line at 64 in ``range_fft_stall_phase`` and ``range_fft_stall_reset``.
 
