@@ -44,8 +44,8 @@ module sgr_range_fft
   assign in_fire = in_valid_i && in_ready_o;
 
   // LANES
-  // The two lanes share their control and handshakes, so each stage keeps
-  // both lanes' long delay lines in one one-port RAM.
+  // The two lanes share their control and handshakes, so every delay line of
+  // 128 words or more holds both lanes in one one-port RAM.
   logic lane_out_valid;
   cplx_t [NUM_LANES-1:0] lane_out_data;
   logic [MAX_LOG2-1:0] lane_out_index;
