@@ -360,13 +360,28 @@ Proposed one-port organisations
 
 These two changes are proposals only. They need an independent review before they are built.
 
-Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit (64 macros today):
+Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit (64 macros today). Here an entry is any beat the list stores, a kept detection or a START or END token, so tokens take RAM space as they do today. The older entry of a row is placed in the low half.
 
-- A write register collects entries in pairs. A complete pair is written as one row, so a row write is needed at most every second cycle.
-- A read fetches one row into a two-entry read register, which feeds the output FIFO one entry per cycle, so a row read is also needed at most every second cycle.
-- A row write wins over a row read in the same cycle. The read waits one cycle at most, because writes never come in two consecutive cycles, and the list still takes and gives one entry per cycle.
-- When the RAM holds no complete row and the write register holds one entry, the reader takes that entry straight from the register and the register empties. A lone entry is never written as a half row, so the capacity stays ``LIST_DEPTH`` entries and order is kept, because every row in the RAM is older than the register.
-- The full count is kept in entries. A pair is only written when its row is free, so CFAR is held back at ``LIST_DEPTH`` entries exactly as today.
+The list holds its entries in three places, always in this order from oldest to newest: the read register, the RAM rows (plus a row that is landing), and the write register.
+
+- The write register holds at most one entry, the lone entry.
+- The read register holds up to five entries in output order. Its oldest entry drives ``out_o``, and ``out_valid_o`` is asserted whenever it holds one. A landing row adds its two entries behind those already there, the low half first.
+- The RAM holds up to ``LIST_DEPTH / 2`` rows between a read and a write row pointer, with a row count kept alongside.
+
+Each cycle the port does at most one of a pair write and a row read, and the list may move the lone entry straight to the read register (the shortcut):
+
+- An arriving entry with the write register empty becomes the lone entry.
+- An arriving entry with a lone entry present is written with it as one row, the lone entry in the low half, and the write register empties. The exception is a cycle in which the shortcut moves the lone entry. Then the arriving entry becomes the new lone entry and no row is written, so no entry is placed twice.
+- A pair write needs a lone entry at the start of the cycle and leaves the write register empty, so row writes never come in two consecutive cycles.
+- A row read is issued when the RAM holds a row, no pair is written in that cycle, and the read register will have room for the whole row even if the consumer takes nothing before it lands. With ``n`` entries in the read register, the condition is ``n + 2 <= 5`` with no row landing in that cycle and ``n + 4 <= 5`` with one landing. The row lands in the next cycle.
+- A pair write wins over a row read. The read then waits one cycle, never more, and five entries are enough to give one entry per cycle through that wait. With four entries a delayed read can leave a one-cycle gap at the output.
+- The shortcut moves the lone entry to the back of the read register when the RAM holds no row, no row lands in that cycle and the read register has a free entry. Every older entry is then in the read register already, so order is kept. The shortcut and a row read never meet, because the read needs a row in the RAM.
+
+The full count is kept in rows. An entry that would complete a pair is held (``in_ready_o`` low) while all ``LIST_DEPTH / 2`` rows are in use, because the read that would free a row needs the same port. An entry that becomes the lone entry is always taken. CFAR is thus held only with ``LIST_DEPTH`` entries in the RAM and a lone entry waiting, and the list holds at most ``LIST_DEPTH + 6`` entries. This is never fewer than today, where CFAR is held at ``LIST_DEPTH`` entries in the RAM, so a whole frame of ``LIST_DEPTH`` kept detections and its two tokens always fits with the consumer stopped. A dropped detection is taken and counted without being stored, and is never held.
+
+Tokens are entries like any other, so a frame boundary may fall inside a row. An odd number of entries leaves the last one (often the END token) as the lone entry. Once the RAM has drained and the last row has landed, the shortcut moves it to the read register, so it never waits for the next frame. The kept and dropped counts, and the dropped count written into the END token, stay on the input side as today.
+
+Reset clears the write register, the read register count, both row pointers, the row count and the landing flag. The RAM contents are not reset, and no entry held at reset leaves the list afterwards.
 
 Range FFT delay lines. The two lanes run in lockstep, so in each stage both lanes' delay lines see the same address in every step. One one-port RAM per stage holds both lanes and two consecutive steps in a row (132 bits, half as many rows as the line has words):
 
