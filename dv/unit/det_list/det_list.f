@@ -1,0 +1,2 @@
+--top-module tb_det_list
+dv/unit/det_list/tb_det_list.sv
