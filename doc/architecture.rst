@@ -310,11 +310,11 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
      - 0
    * - detection list
      - 1
-     - 4,096 x 117
-     - 1R1W
-     - fakeregfile_128x64, 2 x 32
-     - 64
-     - 45,056
+     - 2,048 x 234 (two entries a row)
+     - 1P
+     - fakeram7_2048x39, 6 x 1
+     - 6
+     - 0
    * - angle snapshot buffer
      - 1
      - 64 x 256
@@ -353,14 +353,14 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
 
 Macro tiles are given as columns x rows. The Doppler window and channel map tables, the FFT delay lines of 64 words and less, and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
 
-The default build maps to 336 macros: 146 fakeregfile_128x64, 12 fakeregfile_64x64, 136 fakeram7_2048x39, 32 fakeram7_256x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. No macro placement of the whole block has been run, so we do not know yet whether a floorplan can place 336 macros. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The proposals below would take the detection list and the range FFT from 78 macros to 10.
+The default build maps to 278 macros: 82 fakeregfile_128x64, 12 fakeregfile_64x64, 142 fakeram7_2048x39, 32 fakeram7_256x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. No macro placement of the whole block has been run, so we do not know yet whether a floorplan can place 278 macros. For scale, the macro placer took 6 minutes for the 64 macros of the earlier 1R1W detection list taken alone (``sgr_det_list``, 40% core utilization). The range FFT proposal below would take its delay lines from 14 macros to 4.
 
 Proposed one-port organisations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These two changes are proposals only. They need an independent review before they are built.
 
-Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit (64 macros today). Here an entry is any beat the list stores, a kept detection or a START or END token, so tokens take RAM space as they do today. The older entry of a row is placed in the low half.
+Detection list. This organisation is built (``sgr_det_list``). Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit, where the 1R1W list took 64 fakeregfile_128x64 macros. Here an entry is any beat the list stores, a kept detection or a START or END token, so tokens take RAM space as they do today. The older entry of a row is placed in the low half.
 
 The list holds its entries in three places, always in this order from oldest to newest: the read register, the RAM rows (plus a row that is landing), and the write register.
 

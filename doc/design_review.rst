@@ -176,16 +176,16 @@ Two proposals to take the detection list and the range FFT delay lines onto one-
      - test or run
    * - A lone entry in the write register taken straight to the reader while a row read is in flight leaves the list out of order (e1 and e2 in row 0 under read, e3 passes them).
      - high
-     - The shortcut is allowed only with no row read in flight and the RAM empty.
-     - Not built, so no test.
+     - The shortcut is allowed only with no row in the RAM, no row landing and room in the read register, and the entry joins the read register behind the entries already there.
+     - ``dv/unit/det_list/det_list.f`` and ``det_list_depth64.f`` (queue model, shortcut behind held entries), and the ``det_list`` proof.
    * - The shortcut and a pair write in the same cycle put the same entry out twice.
      - high
-     - The shortcut takes the lone entry first and the arriving entry becomes the new lone entry.
-     - Not built, so no test.
+     - The shortcut takes the lone entry first and the arriving entry becomes the new lone entry, with no row written in that cycle.
+     - The same unit tests (shortcut with an entry arriving) and the ``det_list`` proof.
    * - A two-entry read register cannot give one entry per cycle without losing a row when the consumer stalls in the landing cycle.
      - medium
-     - A three-entry read register, read when at most one entry will remain.
-     - Not built, so no test.
+     - A five-entry read register, and a row read only when the whole row fits even if the consumer takes nothing before it lands. Five entries, not three, keep one entry per cycle when a pair write delays a read by a cycle.
+     - The same unit tests (stalls in the landing cycle, full rate with rows in the RAM) and the ``det_list`` proof.
    * - The delay-line note gave 128 words as the shortest RAM-backed line, but the half-span mode runs the 128-word line at 64.
      - low
      - The scheme needs a line of six or more, and the proposal is to assert it.

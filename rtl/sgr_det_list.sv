@@ -261,6 +261,7 @@ module sgr_det_list
       (rows_q != '0 && pair_write && 32'(read_count_q) + 2 <= READ_DEPTH && !landing_q) |=> row_read)
   `SGR_ASSERT(shortcut_after_older, shortcut |-> (rows_q == '0 && !landing_q && !row_read))
   `SGR_ASSERT(read_register_bound, read_count_q <= READ_COUNT_W'(READ_DEPTH))
+  `SGR_ASSERT(row_lands_with_room, landing_q |-> read_count_q <= READ_COUNT_W'(READ_DEPTH - 2))
   `SGR_ASSERT(rows_bound, rows_q <= (ROW_PTR_W + 1)'(ROWS))
   `SGR_ASSERT(row_pointers_agree, wr_row_q - rd_row_q == rows_q[ROW_PTR_W-1:0])
   `SGR_ASSERT(kept_within_depth, kept_q <= LIST_W'(LIST_DEPTH))

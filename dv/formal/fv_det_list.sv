@@ -160,7 +160,7 @@ module fv_det_list
   // PROPERTIES
   always_comb begin
     if (rst_ni && past_valid_q) begin
-      assert (occupancy <= IDX_W'(LIST_DEPTH + 4));
+      assert (occupancy <= IDX_W'(LIST_DEPTH + 6));
       assert (!out_valid || occupancy != '0);
       assert (wait_q <= 2'(MAX_WAIT));
       assert (out_entries_q <= (LIST_W + 1)'(LIST_DEPTH));
@@ -177,28 +177,45 @@ module fv_det_list
 
   // HELPER INVARIANTS
   // These read the list internals so that the proof closes by induction.
-  localparam int unsigned PTR_W = $clog2(LIST_DEPTH);
+  // Output order is the read register, a landing row, the RAM rows from the
+  // read pointer, and last the lone entry.
+  localparam int unsigned ROWS = LIST_DEPTH / 2;
+  localparam int unsigned ROW_PTR_W = $clog2(ROWS);
+  localparam int unsigned BEAT_W = $bits(det_beat_t);
+  localparam int unsigned QUEUE_MAX = LIST_DEPTH + 6;
 
+  logic [IDX_W-1:0] read_held;
+  logic [IDX_W-1:0] landing_held;
+  logic [IDX_W-1:0] ram_held;
   logic [IDX_W-1:0] position;  // places ahead of the chosen beat
-  logic [IDX_W-1:0] buffered;
-  logic [IDX_W-1:0] ram_position;
-  logic [PTR_W-1:0] ram_slot;
-  logic [1:0] buffer_slot;
-  det_beat_t buffer_beat;
-  det_beat_t ram_beat;
 
+  assign read_held = IDX_W'(u_dut.read_count_q);
+  assign landing_held = u_dut.landing_q ? IDX_W'(2) : '0;
+  assign ram_held = IDX_W'(2 * u_dut.rows_q);
   assign position = chosen - out_index_q;
-  assign buffered = IDX_W'(u_dut.buf_count);
-  assign ram_position = position - buffered - IDX_W'(u_dut.rd_pending_q);
-  assign buffer_slot = u_dut.u_out_fifo.rd_ptr_q + position[1:0];
-  assign ram_slot = u_dut.rd_ptr_q + ram_position[PTR_W-1:0];
-  assign buffer_beat = u_dut.u_out_fifo.g_flops.mem_q[buffer_slot];
-  assign ram_beat = u_dut.u_ram.g_flops.mem_q[ram_slot];
+
+  function automatic det_beat_t beat_at(logic [IDX_W-1:0] place);
+    logic [IDX_W-1:0] ram_place;
+    logic [ROW_PTR_W-1:0] row;
+    logic [2*BEAT_W-1:0] row_data;
+    ram_place = place - read_held - landing_held;
+    row = u_dut.rd_row_q + ram_place[ROW_PTR_W:1];
+    row_data = u_dut.u_ram.g_flops.mem_q[row];
+    if (place < read_held) begin
+      return u_dut.read_q[place[2:0]];
+    end else if (place < read_held + landing_held) begin
+      return (place - read_held == 1) ? det_beat_t'(u_dut.u_ram.g_flops.rdata_q[2*BEAT_W-1:BEAT_W])
+          : det_beat_t'(u_dut.u_ram.g_flops.rdata_q[BEAT_W-1:0]);
+    end else if (ram_place < ram_held) begin
+      return ram_place[0] ? det_beat_t'(row_data[2*BEAT_W-1:BEAT_W])
+          : det_beat_t'(row_data[BEAT_W-1:0]);
+    end else begin
+      return u_dut.lone_q;
+    end
+  endfunction
 
   // Walk the queued beats in output order and rebuild the per-frame entry
   // count that the output will see, ending at the input-side count.
-  localparam int unsigned QUEUE_MAX = LIST_DEPTH + 4;
-
   logic [LIST_W:0] frame_run;
   logic frame_run_over;
 
@@ -206,16 +223,8 @@ module fv_det_list
     frame_run = out_entries_q;
     frame_run_over = 1'b0;
     for (int j = 0; j < QUEUE_MAX; j++) begin
-      logic [IDX_W-1:0] ram_j;
       det_beat_t beat;
-      ram_j = IDX_W'(j) - buffered - IDX_W'(u_dut.rd_pending_q);
-      if (IDX_W'(j) < buffered) begin
-        beat = u_dut.u_out_fifo.g_flops.mem_q[2'(u_dut.u_out_fifo.rd_ptr_q+2'(j))];
-      end else if (IDX_W'(j) == buffered && u_dut.rd_pending_q) begin
-        beat = u_dut.u_ram.g_flops.rd_data_q;
-      end else begin
-        beat = u_dut.u_ram.g_flops.mem_q[u_dut.rd_ptr_q+ram_j[PTR_W-1:0]];
-      end
+      beat = beat_at(IDX_W'(j));
       if (IDX_W'(j) < occupancy) begin
         if (beat.kind == TOKEN_START) begin
           frame_run = '0;
@@ -229,6 +238,10 @@ module fv_det_list
     end
   end
 
+  det_beat_t chosen_beat;
+
+  assign chosen_beat = beat_at(position);
+
   always_comb begin
     if (rst_ni && past_valid_q) begin
       assert (frame_run == (LIST_W + 1)'(kept_q));
@@ -236,27 +249,24 @@ module fv_det_list
       assert (kept_q == u_dut.kept_q);
       assert (dropped_q == u_dut.dropped_q);
       assert (kept_q <= LIST_W'(LIST_DEPTH));
-      assert (u_dut.ram_count_q <= (PTR_W + 1)'(LIST_DEPTH));
-      assert (u_dut.wr_ptr_q - u_dut.rd_ptr_q == u_dut.ram_count_q[PTR_W-1:0]);
-      assert (u_dut.u_out_fifo.wr_ptr_q - u_dut.u_out_fifo.rd_ptr_q
-              == u_dut.u_out_fifo.count_q[1:0]);
-      assert (32'(u_dut.buf_count) + 32'(u_dut.rd_pending_q) <= 3);
-      assert (occupancy == IDX_W'(u_dut.ram_count_q) + buffered + IDX_W'(u_dut.rd_pending_q));
+      assert (u_dut.rows_q <= (ROW_PTR_W + 1)'(ROWS));
+      assert (u_dut.wr_row_q - u_dut.rd_row_q == u_dut.rows_q[ROW_PTR_W-1:0]);
+      assert (u_dut.read_count_q <= 3'd5);
+      assert (!u_dut.landing_q || u_dut.read_count_q <= 3'd3);
+      assert (occupancy == read_held + landing_held + ram_held + IDX_W'(u_dut.lone_valid_q));
       assert (captured_q == (position < occupancy));
       if (wait_q != '0) begin
-        assert (buffered != '0 || u_dut.rd_pending_q);
+        assert (read_held != '0 || u_dut.landing_q || u_dut.rows_q != '0
+                || (u_dut.lone_valid_q && u_dut.shortcut));
+      end
+      if (wait_q != '0 && read_held == '0 && !u_dut.landing_q && u_dut.rows_q != '0) begin
+        assert (wait_q == 2'd1 && !u_dut.pair_write);
       end
       if (wait_q == 2'd2) begin
-        assert (buffered != '0);
+        assert (read_held != '0 || occupancy == '0);
       end
       if (captured_q) begin
-        if (position < buffered) begin
-          assert (buffer_beat == captured_beat_q);
-        end else if (position == buffered && u_dut.rd_pending_q) begin
-          assert (det_beat_t'(u_dut.u_ram.g_flops.rd_data_q) == captured_beat_q);
-        end else begin
-          assert (ram_beat == captured_beat_q);
-        end
+        assert (chosen_beat == captured_beat_q);
       end
     end
   end
@@ -267,7 +277,7 @@ module fv_det_list
       cover (out_fire && out_beat.kind == TOKEN_END && out_beat.dropped == 16'd2);
       cover (out_fire && out_index_q == chosen && out_entries_q == (LIST_W + 1)'(LIST_DEPTH - 1));
       cover (!in_ready && in_valid_i);
-      cover (out_fire && out_index_q == chosen && chosen == IDX_W'(LIST_DEPTH + 3));
+      cover (out_fire && out_index_q == chosen && chosen == IDX_W'(LIST_DEPTH + 5));
     end
   end
 
