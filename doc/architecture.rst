@@ -360,7 +360,7 @@ Proposed one-port organisations
 
 These two changes are proposals only. They need an independent review before they are built.
 
-Detection list. This organisation is built (``sgr_det_list``). Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit, where the 1R1W list took 64 fakeregfile_128x64 macros. Here an entry is any beat the list stores, a kept detection or a START or END token, so tokens take RAM space as they do today. The older entry of a row is placed in the low half.
+Detection list. This organisation is built (``sgr_det_list``). Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit, where the 1R1W list took 64 fakeregfile_128x64 macros. Here an entry is any beat the list stores, a kept detection or a START or END token, so tokens take RAM space as they did in the 1R1W list. The older entry of a row is placed in the low half.
 
 The list holds its entries in three places, always in this order from oldest to newest: the read register, the RAM rows (plus a row that is landing), and the write register.
 
@@ -377,9 +377,9 @@ Each cycle the port does at most one of a pair write and a row read, and the lis
 - A pair write wins over a row read. The read then waits one cycle, never more, and five entries are enough to give one entry per cycle through that wait. With four entries a delayed read can leave a one-cycle gap at the output.
 - The shortcut moves the lone entry to the back of the read register when the RAM holds no row, no row lands in that cycle and the read register has a free entry. Every older entry is then in the read register already, so order is kept. The shortcut and a row read never meet, because the read needs a row in the RAM.
 
-The full count is kept in rows. An entry that would complete a pair is held (``in_ready_o`` low) while all ``LIST_DEPTH / 2`` rows are in use, because the read that would free a row needs the same port. An entry that becomes the lone entry is always taken. CFAR is thus held only with ``LIST_DEPTH`` entries in the RAM and a lone entry waiting, and the list holds at most ``LIST_DEPTH + 6`` entries. This is never fewer than today, where CFAR is held at ``LIST_DEPTH`` entries in the RAM, so a whole frame of ``LIST_DEPTH`` kept detections and its two tokens always fits with the consumer stopped. A dropped detection is taken and counted without being stored, and is never held.
+The full count is kept in rows. An entry that would complete a pair is held (``in_ready_o`` low) while all ``LIST_DEPTH / 2`` rows are in use, because the read that would free a row needs the same port. An entry that becomes the lone entry is always taken. CFAR is thus held only with ``LIST_DEPTH`` entries in the RAM and a lone entry waiting, and the list holds at most ``LIST_DEPTH + 6`` entries. This is never fewer than the 1R1W list, which held CFAR at ``LIST_DEPTH`` entries in the RAM, and a whole frame of ``LIST_DEPTH`` kept detections and its two tokens always fits with the consumer stopped. A dropped detection is taken and counted without being stored, and is never held.
 
-Tokens are entries like any other, so a frame boundary may fall inside a row. An odd number of entries leaves the last one (often the END token) as the lone entry. Once the RAM has drained and the last row has landed, the shortcut moves it to the read register, so it never waits for the next frame. The kept and dropped counts, and the dropped count written into the END token, stay on the input side as today.
+Tokens are entries like any other, so a frame boundary may fall inside a row. An odd number of entries leaves the last one (often the END token) as the lone entry. Once the RAM has drained and the last row has landed, the shortcut moves it to the read register, so it never waits for the next frame. The kept and dropped counts, and the dropped count written into the END token, stay on the input side as before.
 
 Reset clears the write register, the read register count, both row pointers, the row count and the landing flag. The RAM contents are not reset, and no entry held at reset leaves the list afterwards.
 
