@@ -191,13 +191,13 @@ Memories
      - 3 buffers x 6 banks x ``LOOPS_MAX * NUM_RX / 2`` words of 137 bits, single port
      - 128-bit word
    * - FFT delay lines
-     - per lane, up to ``RANGE_MAX / 2`` samples in the first stage
+     - range FFT: one single-port RAM per line of 128 words or more, shared by both lanes, two steps a row; Doppler and angle: per lane, 1R1W
      - none
    * - CFAR row memory
      - 42 banks (row slots) of 128 words of 64 bits, two cells per word, 1R1W, one ``fakeregfile_128x64`` each, 42 macros in all
      - none
    * - detection list
-     - ``LIST_DEPTH`` entries, 1R1W
+     - ``LIST_DEPTH / 2`` rows of two entries, single port, with a five-entry read register
      - none
    * - tables
      - range window, Doppler window, calibration, channel map, two banks each, single port
@@ -205,7 +205,7 @@ Memories
 
 The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a four-entry queue, so a read is issued only against a free queue entry and the rate is kept. The plane buffers encode and decode as described under "Back end".
 
-The CFAR row memory, the detection list and the angle engine's buffers carry neither parity nor SECDED. Each holds data derived within one frame for a short time (a few dozen power rows, one frame's detections, one detection's snapshot and spectrum), so an upset can spoil at most one frame's thresholds or one detection, and the next frame starts from fresh data. The chirp, tile and plane memories hold the raw and transformed samples of every channel, which is where an upset would spread into a whole plane or chirp. Parity alone would only add a flag with no action behind it, and SECDED on these arrays would widen 42 CFAR row macros, 64 list macros and the angle buffers for data that does not outlive the frame.
+The CFAR row memory, the detection list and the angle engine's buffers carry neither parity nor SECDED. Each holds data derived within one frame for a short time (a few dozen power rows, one frame's detections, one detection's snapshot and spectrum), so an upset can spoil at most one frame's thresholds or one detection, and the next frame starts from fresh data. The chirp, tile and plane memories hold the raw and transformed samples of every channel, which is where an upset would spread into a whole plane or chirp. Parity alone would only add a flag with no action behind it, and SECDED on these arrays would widen 42 CFAR row macros, six list macros and the angle buffers for data that does not outlive the frame.
 
 RAM inventory
 ~~~~~~~~~~~~~
@@ -310,11 +310,11 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
      - 0
    * - detection list
      - 1
-     - 4,096 x 117
-     - 1R1W
-     - fakeregfile_128x64, 2 x 32
-     - 64
-     - 45,056
+     - 2,048 x 234 (two entries a row)
+     - 1P
+     - fakeram7_2048x39, 6 x 1
+     - 6
+     - 0
    * - angle snapshot buffer
      - 1
      - 64 x 256
@@ -353,20 +353,37 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
 
 Macro tiles are given as columns x rows. The Doppler window and channel map tables, the FFT delay lines of 64 words and less, and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
 
-The default build maps to 326 macros: 132 fakeregfile_128x64, 12 fakeregfile_64x64, 136 fakeram7_2048x39, 33 fakeram7_256x256, 3 fakeram7_64x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. No macro placement of the whole block has been run, so we do not know yet whether a floorplan can place 326 macros. For scale, the macro placer took 6 minutes for the 64 macros of the detection list taken alone (``sgr_det_list``, 40% core utilization). The range FFT delay lines below went from 14 macros to 4, and the detection list proposal would take the list from 64 macros to 6.
+The default build maps to 268 macros: 68 fakeregfile_128x64, 12 fakeregfile_64x64, 142 fakeram7_2048x39, 33 fakeram7_256x256, 3 fakeram7_64x256, 8 fakeram_512x8 and 2 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. The one-port detection list and range FFT delay lines below took the count down from 336 (64 macros to 6 and 14 to 4).
 
-Proposed one-port organisations
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+One-port organisations
+~~~~~~~~~~~~~~~~~~~~~~
 
-These two changes are proposals only. They need an independent review before they are built.
+Both organisations below were reviewed by someone who had no part in them and saw only the requirements and these notes, before they were built. The cases and the test for each are in the design review.
 
-Detection list. Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit (64 macros today):
+Detection list. This organisation is built (``sgr_det_list``). Two entries share one row of a one-port RAM, 2,048 rows of 234 bits, which is exactly six fakeram7_2048x39 macros with no unused bit, where the 1R1W list took 64 fakeregfile_128x64 macros. Here an entry is any beat the list stores, a kept detection or a START or END token, so tokens take RAM space as they did in the 1R1W list. The older entry of a row is placed in the low half.
 
-- A write register collects entries in pairs. A complete pair is written as one row, so a row write is needed at most every second cycle.
-- A read fetches one row into a two-entry read register, which feeds the output FIFO one entry per cycle, so a row read is also needed at most every second cycle.
-- A row write wins over a row read in the same cycle. The read waits one cycle at most, because writes never come in two consecutive cycles, and the list still takes and gives one entry per cycle.
-- When the RAM holds no complete row and the write register holds one entry, the reader takes that entry straight from the register and the register empties. A lone entry is never written as a half row, so the capacity stays ``LIST_DEPTH`` entries and order is kept, because every row in the RAM is older than the register.
-- The full count is kept in entries. A pair is only written when its row is free, so CFAR is held back at ``LIST_DEPTH`` entries exactly as today.
+The list holds its entries in three places, always in this order from oldest to newest: the read register, the RAM rows (plus a row that is landing), and the write register.
+
+- The write register holds at most one entry, the lone entry.
+- The read register holds up to five entries in output order. Its oldest entry drives ``out_o``, and ``out_valid_o`` is asserted whenever it holds one. A landing row adds its two entries behind those already there, the low half first.
+- The RAM holds up to ``LIST_DEPTH / 2`` rows between a read and a write row pointer, with a row count kept alongside.
+
+Each cycle the port does at most one of a pair write and a row read, and the list may move the lone entry straight to the read register (the shortcut):
+
+- An arriving entry with the write register empty becomes the lone entry.
+- An arriving entry with a lone entry present is written with it as one row, the lone entry in the low half, and the write register empties. The exception is a cycle in which the shortcut moves the lone entry. Then the arriving entry becomes the new lone entry and no row is written, so no entry is placed twice.
+- A pair write needs a lone entry at the start of the cycle and leaves the write register empty, so row writes never come in two consecutive cycles.
+- A row read is issued when the RAM holds a row, no pair is written in that cycle, and the read register will have room for the whole row even if the consumer takes nothing before it lands. With ``n`` entries in the read register, the condition is ``n + 2 <= 5`` with no row landing in that cycle and ``n + 4 <= 5`` with one landing. The row lands in the next cycle.
+- A pair write wins over a row read. The read then waits one cycle, never more, and five entries are enough to give one entry per cycle through that wait. With four entries a delayed read can leave a one-cycle gap at the output.
+- The shortcut moves the lone entry to the back of the read register when the RAM holds no row, no row lands in that cycle and the read register has a free entry. Every older entry is then in the read register already, so order is kept. The shortcut and a row read never meet, because the read needs a row in the RAM.
+
+The full count is kept in rows. An entry that would complete a pair is held (``in_ready_o`` low) while all ``LIST_DEPTH / 2`` rows are in use, because the read that would free a row needs the same port. An entry that becomes the lone entry is always taken. CFAR is thus held only with ``LIST_DEPTH`` entries in the RAM and a lone entry waiting, and the list holds at most ``LIST_DEPTH + 6`` entries. This is never fewer than the 1R1W list, which held CFAR at ``LIST_DEPTH`` entries in the RAM, and a whole frame of ``LIST_DEPTH`` kept detections and its two tokens always fits with the consumer stopped. A dropped detection is taken and counted without being stored, and is never held.
+
+Tokens are entries like any other, so a frame boundary may fall inside a row. Whether the last entry of a frame (often the END token) is left as the lone entry depends on the arrivals since the last shortcut, not on the frame's count. Either way the shortcut moves it once the RAM has drained, the last row has landed and the read register has a free entry, so it never waits for the next frame. The kept and dropped counts, and the dropped count written into the END token, stay on the input side as before.
+
+The RAM's address, enable, write enable and row data come from this cycle's decision without a register stage, so a row read in one cycle lands in the next. A register stage in front of the macro would put two rows in flight, and the room rule would then have to count both. ``LIST_DEPTH`` must be a power of two of at least 4, which is asserted at elaboration, so the row pointers wrap on their own.
+
+Reset clears the write register, the read register count, both row pointers, the row count and the landing flag. The RAM contents are not reset, and no entry held at reset leaves the list afterwards. ``in_ready_o`` is high during reset, as it was for the 1R1W list. CFAR is held in the same reset, so no entry is offered then.
 
 Range FFT delay lines. The two lanes run in lockstep, so the range FFT builds them as one ``sgr_fft_lane`` of two channels on one control, and in every step both channels' delay lines see the same address. With the stage's ``ONE_PORT`` parameter set, every line of 128 words or more sits in ``sgr_fft_line``, one one-port RAM that holds both channels and two consecutive steps in a row (132 bits, half as many rows as the line has words):
 

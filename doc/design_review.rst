@@ -164,7 +164,7 @@ The plane buffers in six single-port banks were reviewed in the same way after t
 One-port detection list and range FFT delay lines
 -------------------------------------------------
 
-Two proposals to take the detection list and the range FFT delay lines onto one-port macros were reviewed in the same way. Neither is built. The detection list faults must be fixed in the proposal before it is.
+Two proposals to take the detection list and the range FFT delay lines onto one-port macros were reviewed in the same way. The detection list proposal was then rewritten with the fixes in the first three rows and reviewed again by a second reviewer, who worked cases through a cycle model of the paragraph with an exhaustive search of every valid and ready sequence for ``LIST_DEPTH`` of 2 to 32 and found the four low faults in the last rows. Both organisations are built.
 
 .. list-table::
    :header-rows: 1
@@ -176,18 +176,34 @@ Two proposals to take the detection list and the range FFT delay lines onto one-
      - test or run
    * - A lone entry in the write register taken straight to the reader while a row read is in flight leaves the list out of order (e1 and e2 in row 0 under read, e3 passes them).
      - high
-     - The shortcut is allowed only with no row read in flight and the RAM empty.
-     - Not built, so no test.
+     - The shortcut is allowed only with no row in the RAM, no row landing and room in the read register, and the entry joins the read register behind the entries already there.
+     - ``dv/unit/det_list/det_list.f`` and ``det_list_depth64.f`` (queue model, shortcut behind held entries), and the ``det_list`` proof.
    * - The shortcut and a pair write in the same cycle put the same entry out twice.
      - high
-     - The shortcut takes the lone entry first and the arriving entry becomes the new lone entry.
-     - Not built, so no test.
+     - The shortcut takes the lone entry first and the arriving entry becomes the new lone entry, with no row written in that cycle.
+     - The same unit tests (shortcut with an entry arriving) and the ``det_list`` proof.
    * - A two-entry read register cannot give one entry per cycle without losing a row when the consumer stalls in the landing cycle.
      - medium
-     - A three-entry read register, read when at most one entry will remain.
-     - Not built, so no test.
+     - A five-entry read register, and a row read only when the whole row fits even if the consumer takes nothing before it lands. Five entries, not three, keep one entry per cycle when a pair write delays a read by a cycle.
+     - The same unit tests (stalls in the landing cycle, full rate with rows in the RAM) and the ``det_list`` proof.
    * - The delay-line note gave 128 words as the shortest RAM-backed line, but the half-span mode runs the 128-word line at 64.
      - low
      - The note gives 64 words. The scheme needs a line of six or more, which the shared line asserts for its length in both modes.
      - Assertions ``depth_legal`` and ``length_legal`` of ``sgr_fft_line`` in every range FFT test. N = 128 runs the 128-word line at 64 in ``range_fft_stall_phase`` and ``range_fft_stall_reset``.
+   * - The notes said an odd count leaves the last entry lone. With the consumer stopped, START, eight detections and END (an even count) leave END lone, because parity counts from the last shortcut.
+     - low
+     - The notes now say that it depends on the arrivals since the last shortcut, and that the shortcut also needs a free read-register entry.
+     - ``dv/unit/det_list/det_list.f`` (odd and even frames, then 2,000 idle cycles, END must come out).
+   * - The notes did not say that a row read lands in the next cycle. With registered RAM inputs a read would land two cycles later, and with the consumer stopped and three rows in the RAM three reads would put six entries into a five-entry register.
+     - low
+     - The notes state that the RAM's inputs come from this cycle's decision, and that a register stage would need the room rule to count every row in flight.
+     - Assertion on the landing row's room in every detection list test, and the ``det_list`` proof.
+   * - ``LIST_DEPTH`` must be even, and the pointer wrap for a row count that is not a power of two was not stated.
+     - low
+     - ``LIST_DEPTH`` must be a power of two of at least 4, asserted at elaboration.
+     - Assertion ``depth_power_of_two`` in every detection list test (4,096 and 64).
+   * - ``in_ready_o`` is high during reset.
+     - low
+     - Not changed. CFAR shares the reset and offers nothing during it, which the notes now say.
+     - No test. Listed in the known issues.
 
