@@ -15,6 +15,9 @@ rtl/sgr_fft_lane.sv
 rtl/sgr_ecc_inject.sv
 rtl/sgr_ingress_port.sv
 rtl/sgr_ingress_buffer.sv
+rtl/sgr_ingress_frame.sv
+rtl/sgr_ingress_write.sv
+rtl/sgr_ingress_read.sv
 rtl/sgr_ingress.sv
 rtl/sgr_repair_taper_rom.sv
 rtl/sgr_repair_detect.sv

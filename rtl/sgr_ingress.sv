@@ -17,10 +17,7 @@ module sgr_ingress
   input  logic                                         frame_grant_i,
   input  logic                                         frame_slot_i,
   input  logic        [  FRAME_W-1:0]                  frame_num_i,
-  // Only the range size, loops and chirp timeout are used here
-  /* verilator lint_off UNUSEDSIGNAL */
   input  profile_t                                     frame_prof_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   // FRAME ABORT
   output logic                                         frame_abort_o,
   output logic                                         frame_abort_slot_o,
@@ -49,10 +46,6 @@ module sgr_ingress
 
   localparam int unsigned WORD_W = AXIS_DATA_W;
   localparam int unsigned CH_PER_PORT = 4;
-  localparam int unsigned SAT_W = 28;  // exact per-port count of one frame
-  localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-
-  typedef logic signed [SUM_W-1:0] sum_t;
 
   // INPUT REGISTERS
   // Stage A holds the raw beat and decides on a frame request. Stage B is the
@@ -121,126 +114,119 @@ module sgr_ingress
     assign a_request[p] = a_valid_q[p] && a_user_q[p][TUSER_FRAME_BIT] && !behind;
   end
 
-  // SEQUENCER ANSWER
-  logic               grant_q;
-  logic               grant_slot_q;
-  logic [FRAME_W-1:0] grant_num_q;
-  logic [NLOG2_W-1:0] grant_n_log2_q;
-  logic [CHIRP_W-1:0] grant_last_chirp_q;
-  logic [       15:0] grant_timeout_q;
-  logic               answer_active;
-
-  assign answer_active = |c_request_q;
-
-  // Chirps per frame are L * NUM_TX = 12 * L, so the last index is 8L + 4L - 1
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_q <= 1'b0;
-      grant_slot_q <= 1'b0;
-      grant_num_q <= '0;
-      grant_n_log2_q <= '0;
-      grant_last_chirp_q <= '0;
-      grant_timeout_q <= '0;
-    end else if (request_active) begin
-      grant_q <= frame_grant_i;
-      grant_slot_q <= frame_slot_i;
-      grant_num_q <= frame_num_i;
-      grant_n_log2_q <= frame_prof_i.n_log2;
-      grant_last_chirp_q <= (CHIRP_W'(8) << frame_prof_i.l_log2) +
-          (CHIRP_W'(4) << frame_prof_i.l_log2) - CHIRP_W'(1);
-      grant_timeout_q <= frame_prof_i.chirp_timeout;
-    end
-  end
-
-  // LATEST FRAME
-  logic                 latest_granted_q;
-  logic                 latest_slot_q;
-  logic                 latest_half_q;
-  logic                 request_half;
-  logic [NUM_PORTS-1:0] port_half;
-
-  always_comb begin
-    request_half = 1'b0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (c_request_q[p]) begin
-        request_half = port_half[p];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      latest_granted_q <= 1'b0;
-      latest_slot_q <= 1'b0;
-      latest_half_q <= 1'b0;
-    end else if (answer_active) begin
-      latest_granted_q <= grant_q;
-      latest_slot_q <= grant_slot_q;
-      latest_half_q <= request_half;
-    end
-  end
-
-  // FRAME RECORDS BY SLOT
-  logic [1:0]                rec_valid_q;
-  logic [1:0][  FRAME_W-1:0] rec_frame_q;
-  logic [1:0][  NLOG2_W-1:0] rec_n_log2_q;
-  logic [1:0][  CHIRP_W-1:0] rec_last_chirp_q;
-  logic [1:0][         15:0] rec_timeout_q;
-  logic [1:0][NUM_PORTS-1:0] rec_done_q;
-  logic [1:0][  FRAME_W-1:0] rec_frame;
-  logic [1:0][  NLOG2_W-1:0] rec_n_log2;
-  logic [1:0][  CHIRP_W-1:0] rec_last_chirp;
-  logic [1:0][         15:0] rec_timeout;
-  logic [1:0]                rec_live;
-  logic                      grant_now;
-
-  assign grant_now = answer_active && grant_q;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      if (grant_now && grant_slot_q == 1'(s)) begin
-        rec_frame[s] = grant_num_q;
-        rec_n_log2[s] = grant_n_log2_q;
-        rec_last_chirp[s] = grant_last_chirp_q;
-        rec_timeout[s] = grant_timeout_q;
-        rec_live[s] = 1'b1;
-      end else begin
-        rec_live[s] = rec_valid_q[s];
-        rec_frame[s] = rec_frame_q[s];
-        rec_n_log2[s] = rec_n_log2_q[s];
-        rec_last_chirp[s] = rec_last_chirp_q[s];
-        rec_timeout[s] = rec_timeout_q[s];
-      end
-    end
-  end
+  // FRAME RECORDS, ABORTS AND FRAME END
+  logic [NUM_PORTS-1:0] enter_granted;
+  logic [NUM_PORTS-1:0] enter_slot;
+  logic [NUM_PORTS-1:0] enter_half;
+  logic [1:0][FRAME_W-1:0] rec_frame;
+  logic [1:0][NLOG2_W-1:0] rec_n_log2;
+  logic [1:0][CHIRP_W-1:0] rec_last_chirp;
+  logic [1:0][15:0] rec_timeout;
+  logic rec_busy;
+  logic [1:0] abort_now;
+  logic [1:0] start_abort_now;
 
   // PORT FRAMERS
-  logic        [NUM_PORTS-1:0]              port_write;
-  logic        [NUM_PORTS-1:0]              port_write_half;
-  logic        [NUM_PORTS-1:0][RANGE_W-1:0] port_write_addr;
-  logic        [NUM_PORTS-1:0]              port_open;
-  logic        [NUM_PORTS-1:0]              port_open_half;
-  chirp_desc_t [NUM_PORTS-1:0]              port_open_desc;
-  logic        [NUM_PORTS-1:0]              port_close;
-  logic        [NUM_PORTS-1:0]              port_close_half;
-  logic        [NUM_PORTS-1:0][  RANGE_W:0] port_close_count;
-  logic        [NUM_PORTS-1:0]              port_close_short;
-  logic        [NUM_PORTS-1:0]              port_late;
-  logic        [NUM_PORTS-1:0]              port_late_half;
-  logic        [NUM_PORTS-1:0]              port_enter;
-  logic        [NUM_PORTS-1:0]              port_done;
-  logic        [NUM_PORTS-1:0]              port_done_slot;
-  logic        [NUM_PORTS-1:0]              port_start_abort;
-  logic        [NUM_PORTS-1:0]              port_overflow;
-  logic        [NUM_PORTS-1:0]              port_overflow_slot;
-  logic        [NUM_PORTS-1:0]              port_slot;
-  logic        [NUM_PORTS-1:0]              port_stray;
-  logic        [NUM_PORTS-1:0]              port_stray_done;
-  logic        [NUM_PORTS-1:0]              port_excess;
-  logic        [NUM_PORTS-1:0][        1:0] bank_free;
-  logic        [NUM_PORTS-1:0][        1:0] bank_busy_q;
-  logic        [          1:0]              abort_now;
-  logic        [          1:0]              start_abort_now;
+  logic [NUM_PORTS-1:0] port_write;
+  logic [NUM_PORTS-1:0] port_write_half;
+  logic [NUM_PORTS-1:0][RANGE_W-1:0] port_write_addr;
+  logic [NUM_PORTS-1:0] port_open;
+  logic [NUM_PORTS-1:0] port_open_half;
+  chirp_desc_t [NUM_PORTS-1:0] port_open_desc;
+  logic [NUM_PORTS-1:0] port_close;
+  logic [NUM_PORTS-1:0] port_close_half;
+  logic [NUM_PORTS-1:0][RANGE_W:0] port_close_count;
+  logic [NUM_PORTS-1:0] port_close_short;
+  logic [NUM_PORTS-1:0] port_late;
+  logic [NUM_PORTS-1:0] port_late_half;
+  logic [NUM_PORTS-1:0] port_enter;
+  logic [NUM_PORTS-1:0] port_done;
+  logic [NUM_PORTS-1:0] port_done_slot;
+  logic [NUM_PORTS-1:0] port_start_abort;
+  logic [NUM_PORTS-1:0] port_overflow;
+  logic [NUM_PORTS-1:0] port_overflow_slot;
+  logic [NUM_PORTS-1:0] port_slot;
+  logic [NUM_PORTS-1:0] port_half;
+  logic [NUM_PORTS-1:0] port_stray;
+  logic [NUM_PORTS-1:0] port_stray_done;
+  logic [NUM_PORTS-1:0] port_excess;
+
+  // CHIRP BUFFER
+  logic [NUM_PORTS-1:0][1:0] bank_free;
+  logic [NUM_PORTS-1:0][1:0] bank_busy;
+  logic [NUM_PORTS-1:0][1:0][RANGE_W:0] bank_count;
+  logic [1:0] tag_valid;
+  chirp_desc_t [1:0] tag_desc;
+  err_flags_t [1:0] tag_err;
+  logic older;
+  logic [1:0] complete;
+  logic [1:0] abort_release;
+  logic [1:0] reading;
+  logic [1:0] read_release;
+  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][1:0] sat_inc;
+  logic [1:0][NUM_RX-1:0][SUM_W-1:0] sum_i;
+  logic [1:0][NUM_RX-1:0][SUM_W-1:0] sum_q;
+  logic rd_ready;
+  logic rd_issue;
+  logic rd_half;
+  logic [PAIR_W-1:0] rd_pair;
+  logic [RANGE_W-1:0] rd_index;
+  logic rd_issue_last;
+  logic rd_zero;
+  logic head_valid;
+  logic head_pop;
+  logic head_half;
+  logic [PAIR_W-1:0] head_pair;
+  logic [RANGE_W-1:0] head_index;
+  logic head_last;
+  cplx_t [1:0] head_sample;
+  logic head_double;  // uncorrectable word in the beat being handed on
+
+  sgr_ingress_frame u_frame (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .request_i           (b_request_q),
+    .answer_i            (c_request_q),
+    .frame_grant_i       (frame_grant_i),
+    .frame_slot_i        (frame_slot_i),
+    .frame_num_i         (frame_num_i),
+    .frame_prof_i        (frame_prof_i),
+    .enter_granted_o     (enter_granted),
+    .enter_slot_o        (enter_slot),
+    .enter_half_o        (enter_half),
+    .rec_frame_o         (rec_frame),
+    .rec_n_log2_o        (rec_n_log2),
+    .rec_last_chirp_o    (rec_last_chirp),
+    .rec_timeout_o       (rec_timeout),
+    .rec_busy_o          (rec_busy),
+    .port_write_i        (port_write),
+    .port_enter_i        (port_enter),
+    .port_done_i         (port_done),
+    .port_done_slot_i    (port_done_slot),
+    .port_start_abort_i  (port_start_abort),
+    .port_overflow_i     (port_overflow),
+    .port_overflow_slot_i(port_overflow_slot),
+    .port_stray_i        (port_stray),
+    .port_stray_done_i   (port_stray_done),
+    .port_excess_i       (port_excess),
+    .port_slot_i         (port_slot),
+    .port_half_i         (port_half),
+    .sat_inc_i           (sat_inc),
+    .abort_o             (abort_now),
+    .start_abort_o       (start_abort_now),
+    .frame_abort_o       (frame_abort_o),
+    .frame_abort_slot_o  (frame_abort_slot_o),
+    .frame_abort_num_o   (frame_abort_num_o),
+    .frame_end_o         (frame_end_o),
+    .frame_end_slot_o    (frame_end_slot_o),
+    .frame_end_sat_o     (frame_end_sat_o),
+    .sat_count_o         (sat_count_o),
+    .dropped_beats_o     (dropped_beats_o),
+    .excess_chirps_o     (excess_chirps_o),
+    .err_valid_o         (err_valid_o),
+    .err_slot_o          (err_slot_o),
+    .err_flags_o         (err_flags_o)
+  );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     sgr_ingress_port u_port (
@@ -251,16 +237,16 @@ module sgr_ingress
       .beat_chirp_i    (c_user_q[p][TUSER_CHIRP_BIT]),
       .beat_tx_i       (c_user_q[p][TUSER_TX_LSB+:TX_W]),
       .beat_last_i     (c_last_q[p]),
-      .enter_granted_i (c_request_q[p] ? grant_q : latest_granted_q),
-      .enter_slot_i    (c_request_q[p] ? grant_slot_q : latest_slot_q),
-      .enter_half_i    (c_request_q[p] ? request_half : latest_half_q),
+      .enter_granted_i (enter_granted[p]),
+      .enter_slot_i    (enter_slot[p]),
+      .enter_half_i    (enter_half[p]),
       .rec_frame_i     (rec_frame),
       .rec_n_log2_i    (rec_n_log2),
       .rec_last_chirp_i(rec_last_chirp),
       .rec_timeout_i   (rec_timeout),
       .abort_i         (abort_now),
       .bank_free_i     (bank_free[p]),
-      .bank_busy_i     (bank_busy_q[p]),
+      .bank_busy_i     (bank_busy[p]),
       .write_o         (port_write[p]),
       .write_half_o    (port_write_half[p]),
       .write_addr_o    (port_write_addr[p]),
@@ -308,386 +294,44 @@ module sgr_ingress
     end
   end
 
-  // ABORTS
-  // Frame-start aborts are kept apart because they free banks for the
-  // overflow check of the same cycle.
-  always_comb begin
-    start_abort_now = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_start_abort[p]) begin
-        start_abort_now[port_slot[p]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    abort_now = start_abort_now;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_overflow[p]) begin
-        abort_now[port_overflow_slot[p]] = 1'b1;
-      end
-    end
-    abort_now = abort_now & rec_live;
-  end
-
-  logic [1:0] abort_pend_q, abort_pend_d;
-  logic [        1:0][FRAME_W-1:0] abort_num_q;
-  logic                            abort_out_q;
-  logic                            abort_out_slot_q;
-  logic [FRAME_W-1:0]              abort_out_num_q;
-  logic                            abort_pick;
-
-  assign abort_pick = !abort_pend_q[0];
-
-  always_comb begin
-    abort_pend_d = abort_pend_q | abort_now;
-    if (abort_pend_q != '0) begin
-      abort_pend_d[abort_pick] = abort_now[abort_pick];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_pend_q <= '0;
-      abort_num_q <= '0;
-      abort_out_q <= 1'b0;
-      abort_out_slot_q <= 1'b0;
-      abort_out_num_q <= '0;
-    end else begin
-      abort_pend_q <= abort_pend_d;
-      for (int s = 0; s < 2; s++) begin
-        if (abort_now[s]) begin
-          abort_num_q[s] <= rec_frame[s];
-        end
-      end
-      abort_out_q <= abort_pend_q != '0;
-      abort_out_slot_q <= abort_pick;
-      abort_out_num_q <= abort_num_q[abort_pick];
-    end
-  end
-
-  assign frame_abort_o = abort_out_q;
-  assign frame_abort_slot_o = abort_out_slot_q;
-  assign frame_abort_num_o = abort_out_num_q;
-
-  // RECORD UPDATE
-  logic [1:0] end_now;
-
-  always_comb begin
-    end_now = '0;
-    for (int s = 0; s < 2; s++) begin
-      logic [NUM_PORTS-1:0] done_mask;
-      done_mask = rec_done_q[s];
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (port_done[p] && port_done_slot[p] == 1'(s)) begin
-          done_mask[p] = 1'b1;
-        end
-      end
-      end_now[s] = rec_valid_q[s] && !abort_now[s] && done_mask == '1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_valid_q <= '0;
-      rec_frame_q <= '0;
-      rec_n_log2_q <= '0;
-      rec_last_chirp_q <= '0;
-      rec_timeout_q <= '0;
-      rec_done_q <= '0;
-    end else begin
-      for (int s = 0; s < 2; s++) begin
-        rec_frame_q[s] <= rec_frame[s];
-        rec_n_log2_q[s] <= rec_n_log2[s];
-        rec_last_chirp_q[s] <= rec_last_chirp[s];
-        rec_timeout_q[s] <= rec_timeout[s];
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (port_done[p] && port_done_slot[p] == 1'(s)) begin
-            rec_done_q[s][p] <= 1'b1;
-          end
-        end
-        if (grant_now && grant_slot_q == 1'(s)) begin
-          rec_valid_q[s] <= 1'b1;
-          rec_done_q[s]  <= '0;
-        end
-        if (abort_now[s] || end_now[s]) begin
-          rec_valid_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // CHIRP BUFFER STATE
-  // Each half holds one chirp. Its descriptor comes from the first port
-  // that opens it, and the flags collect what every port saw.
-  logic [1:0] tag_valid_q;
-  chirp_desc_t [1:0] tag_desc_q;
-  err_flags_t [1:0] tag_err_q;
-  logic [NUM_PORTS-1:0][1:0] bank_closed_q;
-  logic [NUM_PORTS-1:0][1:0][RANGE_W:0] bank_count_q;
-  logic older_q;  // older half while both are in use
-  logic [1:0] reading_q;
-  logic [1:0] read_release;
-  logic [1:0] abort_release;
-  logic [1:0] start_release;
-  logic [1:0] complete;
-
-  logic [1:0] tag_valid_d;
-  chirp_desc_t [1:0] tag_desc_d;
-  err_flags_t [1:0] tag_err_d;
-  logic [NUM_PORTS-1:0][1:0] bank_busy_d;
-  logic [NUM_PORTS-1:0][1:0] bank_closed_d;
-  logic [NUM_PORTS-1:0][1:0][RANGE_W:0] bank_count_d;
-  logic older_d;
-  logic open_h;
-  logic head_double;  // uncorrectable word in the beat being handed on
-  logic head_pop;
-  logic head_half;
-  logic head_last;
-
-  // SATURATION DETECT
-  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][1:0] sat_inc;  // one per saturated sample
-  logic [NUM_PORTS-1:0] sat_any;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sat
-    for (genvar c = 0; c < CH_PER_PORT; c++) begin : g_ch
-      cplx_t sample;
-      logic  sat_i;
-      logic  sat_q;
-      assign sample = c_data_q[p][32*c+:32];
-      assign sat_i = sample.i == 16'sh8000 || sample.i == 16'sh7fff;
-      assign sat_q = sample.q == 16'sh8000 || sample.q == 16'sh7fff;
-      assign sat_inc[p][c] = 2'(sat_i || sat_q);
-    end
-    assign sat_any[p] = port_write[p] && sat_inc[p] != '0;
-  end
-
-  // A half of an aborted frame is released at once unless it is being read
-  for (genvar h = 0; h < 2; h++) begin : g_release
-    assign start_release[h] = tag_valid_q[h] && !reading_q[h] &&
-        start_abort_now[tag_desc_q[h].slot];
-    assign abort_release[h] = tag_valid_q[h] && !reading_q[h] && abort_now[tag_desc_q[h].slot];
-    logic [NUM_PORTS-1:0] closed;
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      assign closed[p] = bank_closed_q[p][h];
-    end
-    assign complete[h] = tag_valid_q[h] && closed == '1;
-  end
-
-  // Banks freed by a frame-start abort in this cycle can take the new frame's first chirp
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_free
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      assign bank_free[p][h] = !bank_busy_q[p][h] || start_release[h];
-    end
-  end
-
-  always_comb begin
-    open_h = 1'b0;
-    tag_valid_d = tag_valid_q;
-    tag_desc_d = tag_desc_q;
-    tag_err_d = tag_err_q;
-    bank_busy_d = bank_busy_q;
-    bank_closed_d = bank_closed_q;
-    bank_count_d = bank_count_q;
-    older_d = older_q;
-
-    // Release
-    for (int h = 0; h < 2; h++) begin
-      if (read_release[h] || abort_release[h]) begin
-        tag_valid_d[h] = 1'b0;
-        tag_err_d[h]   = '0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          bank_busy_d[p][h]   = 1'b0;
-          bank_closed_d[p][h] = 1'b0;
-        end
-      end
-    end
-
-    // Open, in port order so the lowest port names the chirp
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_open[p]) begin
-        open_h = port_open_half[p];
-        bank_busy_d[p][open_h] = 1'b1;
-        bank_closed_d[p][open_h] = 1'b0;
-        bank_count_d[p][open_h] = '0;
-        if (!tag_valid_d[open_h]) begin
-          tag_valid_d[open_h] = 1'b1;
-          tag_desc_d[open_h]  = port_open_desc[p];
-          tag_err_d[open_h]   = port_open_desc[p].err;
-          if (tag_valid_d[!open_h]) begin
-            older_d = !open_h;
-          end
-        end else begin
-          tag_err_d[open_h] = tag_err_d[open_h] | port_open_desc[p].err;
-          if (tag_desc_d[open_h].frame != port_open_desc[p].frame ||
-              tag_desc_d[open_h].slot != port_open_desc[p].slot ||
-              tag_desc_d[open_h].chirp != port_open_desc[p].chirp) begin
-            tag_err_d[open_h].slot_error = 1'b1;
-          end
-        end
-      end
-    end
-
-    // Close, late flags and saturation
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_close[p]) begin
-        bank_closed_d[p][port_close_half[p]] = 1'b1;
-        bank_count_d[p][port_close_half[p]]  = port_close_count[p];
-        if (port_close_short[p]) begin
-          tag_err_d[port_close_half[p]].chirp_short = 1'b1;
-        end
-      end
-      if (port_late[p] && tag_valid_d[port_late_half[p]]) begin
-        tag_err_d[port_late_half[p]].chirp_long = 1'b1;
-      end
-      if (sat_any[p]) begin
-        tag_err_d[port_write_half[p]].adc_saturation = 1'b1;
-      end
-    end
-
-    // Uncorrectable word, flagged on its own beat and every later one of the chirp
-    if (head_pop && head_double && !head_last) begin
-      tag_err_d[head_half].ecc_double = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_valid_q <= '0;
-      tag_desc_q <= '0;
-      tag_err_q <= '0;
-      bank_busy_q <= '0;
-      bank_closed_q <= '0;
-      bank_count_q <= '0;
-      older_q <= 1'b0;
-    end else begin
-      tag_valid_q <= tag_valid_d;
-      tag_desc_q <= tag_desc_d;
-      tag_err_q <= tag_err_d;
-      bank_busy_q <= bank_busy_d;
-      bank_closed_q <= bank_closed_d;
-      bank_count_q <= bank_count_d;
-      older_q <= older_d;
-    end
-  end
-
-  // DC SUMS
-  sum_t [1:0][NUM_RX-1:0] sum_i;
-  sum_t [1:0][NUM_RX-1:0] sum_q;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sum
-    for (genvar c = 0; c < CH_PER_PORT; c++) begin : g_ch
-      cplx_t sample;
-      sum_t [1:0] sum_i_q;
-      sum_t [1:0] sum_q_q;
-
-      assign sample = c_data_q[p][32*c+:32];
-
-      always_ff @(posedge clk_i) begin
-        if (port_write[p]) begin
-          if (port_open[p]) begin
-            sum_i_q[port_write_half[p]] <= SUM_W'(sample.i);
-            sum_q_q[port_write_half[p]] <= SUM_W'(sample.q);
-          end else begin
-            sum_i_q[port_write_half[p]] <= sum_i_q[port_write_half[p]] + SUM_W'(sample.i);
-            sum_q_q[port_write_half[p]] <= sum_q_q[port_write_half[p]] + SUM_W'(sample.q);
-          end
-        end
-      end
-
-      for (genvar h = 0; h < 2; h++) begin : g_half
-        assign sum_i[h][CH_PER_PORT*p+c] = sum_i_q[h];
-        assign sum_q[h][CH_PER_PORT*p+c] = sum_q_q[h];
-      end
-    end
-  end
-
-  // READ OUT
-  // A chirp is read pair by pair through the buffer's queue. The next
-  // complete half may start while the tail of the previous one is still in
-  // the queue.
-  logic                rd_active_q;
-  logic                rd_half_q;
-  logic  [ PAIR_W-1:0] rd_pair_q;
-  logic  [RANGE_W-1:0] rd_index_q;
-  logic                rd_candidate;
-  logic                rd_start;
-  logic                rd_ready;
-  logic                rd_issue;
-  logic                rd_issue_last;
-  logic                rd_zero;
-  logic  [RANGE_W-1:0] rd_last_index;
-  logic  [ PORT_W-1:0] rd_port;
-
-  logic                head_valid;
-  logic  [ PAIR_W-1:0] head_pair;
-  logic  [RANGE_W-1:0] head_index;
-  cplx_t [        1:0] head_sample;
-
-  always_comb begin
-    rd_candidate = tag_valid_q[1];
-    if (tag_valid_q == 2'b11) begin
-      rd_candidate = reading_q[older_q] ? !older_q : older_q;
-    end
-  end
-
-  assign rd_start = !rd_active_q && complete[rd_candidate] && !reading_q[rd_candidate] &&
-      !abort_release[rd_candidate];
-  assign rd_last_index = RANGE_W'((32'd1 << tag_desc_q[rd_half_q].n_log2) - 1);
-  assign rd_issue = rd_active_q && rd_ready;
-  assign rd_issue_last = rd_pair_q == PAIR_W'(NUM_PAIRS - 1) && rd_index_q == rd_last_index;
-
-  // Pair j is in port j / 2
-  if (NUM_PORTS > 1) begin : g_pair_port
-    assign rd_port = rd_pair_q[PAIR_W-1:1];
-  end else begin : g_one_port
-    assign rd_port = '0;
-  end
-
-  // Samples past a port's count, and every sample of a slot error, are zero and not read
-  assign rd_zero = tag_err_q[rd_half_q].slot_error ||
-      (RANGE_W + 1)'(rd_index_q) >= bank_count_q[rd_port][rd_half_q];
-
-  assign head_pop = head_valid && beat_ready_i;
-
-  for (genvar h = 0; h < 2; h++) begin : g_read_release
-    assign read_release[h] = head_pop && head_last && head_half == 1'(h);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_active_q <= 1'b0;
-      rd_half_q   <= 1'b0;
-      rd_pair_q   <= '0;
-      rd_index_q  <= '0;
-      reading_q   <= '0;
-    end else begin
-      if (rd_start) begin
-        rd_active_q <= 1'b1;
-        rd_half_q <= rd_candidate;
-        rd_pair_q <= '0;
-        rd_index_q <= '0;
-        reading_q[rd_candidate] <= 1'b1;
-      end else if (rd_issue) begin
-        if (rd_index_q == rd_last_index) begin
-          rd_index_q <= '0;
-          rd_pair_q  <= rd_pair_q + 1'b1;
-          if (rd_issue_last) begin
-            rd_active_q <= 1'b0;
-          end
-        end else begin
-          rd_index_q <= rd_index_q + 1'b1;
-        end
-      end
-      for (int h = 0; h < 2; h++) begin
-        if (read_release[h]) begin
-          reading_q[h] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // CHIRP BUFFER
+  sgr_ingress_write u_write (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .data_i            (c_data_q),
+    .port_write_i      (port_write),
+    .port_write_half_i (port_write_half),
+    .port_open_i       (port_open),
+    .port_open_half_i  (port_open_half),
+    .port_open_desc_i  (port_open_desc),
+    .port_close_i      (port_close),
+    .port_close_half_i (port_close_half),
+    .port_close_count_i(port_close_count),
+    .port_close_short_i(port_close_short),
+    .port_late_i       (port_late),
+    .port_late_half_i  (port_late_half),
+    .abort_i           (abort_now),
+    .start_abort_i     (start_abort_now),
+    .reading_i         (reading),
+    .read_release_i    (read_release),
+    .head_pop_i        (head_pop),
+    .head_half_i       (head_half),
+    .head_last_i       (head_last),
+    .head_double_i     (head_double),
+    .tag_valid_o       (tag_valid),
+    .tag_desc_o        (tag_desc),
+    .tag_err_o         (tag_err),
+    .bank_count_o      (bank_count),
+    .older_o           (older),
+    .complete_o        (complete),
+    .abort_release_o   (abort_release),
+    .bank_free_o       (bank_free),
+    .bank_busy_o       (bank_busy),
+    .sat_inc_o         (sat_inc),
+    .sum_i_o           (sum_i),
+    .sum_q_o           (sum_q)
+  );
+
   sgr_ingress_buffer u_buffer (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -697,9 +341,9 @@ module sgr_ingress
     .write_data_i (c_data_q),
     .read_ready_o (rd_ready),
     .read_i       (rd_issue),
-    .read_half_i  (rd_half_q),
-    .read_pair_i  (rd_pair_q),
-    .read_index_i (rd_index_q),
+    .read_half_i  (rd_half),
+    .read_pair_i  (rd_pair),
+    .read_index_i (rd_index),
     .read_last_i  (rd_issue_last),
     .read_zero_i  (rd_zero),
     .head_valid_o (head_valid),
@@ -714,189 +358,43 @@ module sgr_ingress
     .ecc_event_o  (ecc_event_o)
   );
 
-  // OUTPUT BEAT
-  always_comb begin
-    beat_o = '0;
-    beat_o.desc = tag_desc_q[head_half];
-    beat_o.desc.err = tag_err_q[head_half];
-    beat_o.desc.err.ecc_double = tag_err_q[head_half].ecc_double || head_double;
-    beat_o.pair = head_pair;
-    beat_o.index = head_index;
-    beat_o.last = head_last;
-    beat_o.sample = head_sample;
-    for (int k = 0; k < 2; k++) begin
-      logic [RX_W-1:0] x;
-      x = RX_W'(2 * head_pair + PAIR_W'(k));
-      if (!tag_err_q[head_half].slot_error) begin
-        beat_o.sum_i[k] = sum_i[head_half][x];
-        beat_o.sum_q[k] = sum_q[head_half][x];
-      end
-    end
-  end
+  sgr_ingress_read u_read (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .tag_valid_i    (tag_valid),
+    .tag_desc_i     (tag_desc),
+    .tag_err_i      (tag_err),
+    .bank_count_i   (bank_count),
+    .older_i        (older),
+    .complete_i     (complete),
+    .abort_release_i(abort_release),
+    .sum_i_i        (sum_i),
+    .sum_q_i        (sum_q),
+    .reading_o      (reading),
+    .read_release_o (read_release),
+    .read_ready_i   (rd_ready),
+    .read_o         (rd_issue),
+    .read_half_o    (rd_half),
+    .read_pair_o    (rd_pair),
+    .read_index_o   (rd_index),
+    .read_last_o    (rd_issue_last),
+    .read_zero_o    (rd_zero),
+    .head_valid_i   (head_valid),
+    .head_half_i    (head_half),
+    .head_pair_i    (head_pair),
+    .head_index_i   (head_index),
+    .head_last_i    (head_last),
+    .head_sample_i  (head_sample),
+    .head_double_i  (head_double),
+    .head_pop_o     (head_pop),
+    .beat_valid_o   (beat_valid_o),
+    .beat_ready_i   (beat_ready_i),
+    .beat_o         (beat_o)
+  );
 
-  assign beat_valid_o = head_valid;
-
-  // SATURATION COUNTS
-  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][15:0] ch_count_q;
-  logic [NUM_PORTS-1:0][CH_PER_PORT-1:0][15:0] ch_final_q;
-  logic [NUM_PORTS-1:0][      SAT_W-1:0]       port_total_q;
-  logic [NUM_PORTS-1:0][      SAT_W-1:0]       port_final_q;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count
-    logic [SAT_W-1:0] beat_total;
-    logic [SAT_W-1:0] total_next;
-
-    always_comb begin
-      beat_total = '0;
-      for (int c = 0; c < CH_PER_PORT; c++) begin
-        beat_total = beat_total + SAT_W'(sat_inc[p][c]);
-      end
-    end
-
-    assign total_next = port_total_q[p] + (port_write[p] ? beat_total : '0);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ch_count_q[p]   <= '0;
-        ch_final_q[p]   <= '0;
-        port_total_q[p] <= '0;
-        port_final_q[p] <= '0;
-      end else begin
-        for (int c = 0; c < CH_PER_PORT; c++) begin
-          logic [16:0] count_next;
-          count_next = 17'(ch_count_q[p][c]) + 17'(port_write[p] ? sat_inc[p][c] : 2'd0);
-          if (port_done[p]) begin
-            if (port_enter[p]) begin
-              ch_final_q[p][c] <= ch_count_q[p][c];
-            end else begin
-              ch_final_q[p][c] <= count_next[16] ? 16'hffff : count_next[15:0];
-            end
-          end
-          if (port_enter[p]) begin
-            ch_count_q[p][c] <= port_write[p] ? 16'(sat_inc[p][c]) : '0;
-          end else begin
-            ch_count_q[p][c] <= count_next[16] ? 16'hffff : count_next[15:0];
-          end
-        end
-        if (port_done[p]) begin
-          port_final_q[p] <= port_enter[p] ? port_total_q[p] : total_next;
-        end
-        if (port_enter[p]) begin
-          port_total_q[p] <= port_write[p] ? beat_total : '0;
-        end else begin
-          port_total_q[p] <= total_next;
-        end
-      end
-    end
-  end
-
-  // FRAME END
-  // The end is reported two cycles after the last port closes, once the
-  // final counts of that port are in their registers.
-  logic        end_stage_q;
-  logic        end_slot_q;
-  logic        end_out_q;
-  logic        end_out_slot_q;
-  logic [31:0] end_out_sat_q;
-  logic [31:0] end_sum;
-
-  always_comb begin
-    end_sum = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      end_sum = end_sum + 32'(port_final_q[p]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_stage_q <= 1'b0;
-      end_slot_q <= 1'b0;
-      end_out_q <= 1'b0;
-      end_out_slot_q <= 1'b0;
-      end_out_sat_q <= '0;
-      sat_count_o <= '0;
-    end else begin
-      end_stage_q <= end_now != '0;
-      end_slot_q  <= end_now[1];
-      end_out_q   <= end_stage_q;
-      if (end_stage_q) begin
-        end_out_slot_q <= end_slot_q;
-        end_out_sat_q <= end_sum;
-        sat_count_o <= ch_final_q;
-      end
-    end
-  end
-
-  assign frame_end_o = end_out_q;
-  assign frame_end_slot_o = end_out_slot_q;
-  assign frame_end_sat_o = end_out_sat_q;
-
-  assign busy_o = rec_valid_q != '0 || tag_valid_q != '0;
+  assign busy_o = rec_busy || tag_valid != '0;
 
   // CHECKS
-  `SGR_ASSERT(beat_stable, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o.sample)
-                           && $stable(beat_o.index) && $stable(beat_o.pair))
-  `SGR_ASSERT(one_end_per_cycle, end_now != 2'b11)
-  `SGR_ASSERT(end_not_overlapping, end_now != '0 |-> !end_stage_q)
-  `SGR_ASSERT(grant_into_free_record, grant_now |-> !rec_valid_q[grant_slot_q])
-  `SGR_ASSERT(read_only_complete_half, rd_start |-> complete[rd_candidate])
-  `SGR_ASSERT(read_half_in_use, rd_active_q |-> tag_valid_q[rd_half_q] && reading_q[rd_half_q])
-  `SGR_ASSERT_KNOWN(beat_valid_known, beat_valid_o)
   `SGR_ASSERT_KNOWN(frame_start_known, frame_start_o)
-  `SGR_ASSERT(release_read_half, (read_release & ~reading_q) == '0)
-  `SGR_ASSERT(abort_not_reading, (abort_release & reading_q) == '0)
-  `SGR_COVER(overflow_seen, port_overflow != '0)
-  `SGR_COVER(start_abort_seen, start_abort_now != '0)
-
-  // DROPPED BEATS, EXCESS CHIRPS AND THEIR FRAME FLAGS
-  // Flags after a port's last chirp go to the frame through control, one slot per cycle.
-  logic [31:0] dropped_beats_q;
-  logic [31:0] excess_chirps_q;
-  logic [1:0] late_long_d, late_long_q;
-  logic [1:0] late_excess_d, late_excess_q;
-  logic err_pick;
-
-  always_comb begin
-    late_long_d   = late_long_q;
-    late_excess_d = late_excess_q;
-    err_pick      = late_long_q[0] || late_excess_q[0] ? 1'b0 : 1'b1;
-    if (late_long_q[err_pick] || late_excess_q[err_pick]) begin
-      late_long_d[err_pick]   = 1'b0;
-      late_excess_d[err_pick] = 1'b0;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_stray_done[p]) begin
-        late_long_d[port_slot[p]] = 1'b1;
-      end
-      if (port_excess[p]) begin
-        late_excess_d[port_slot[p]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropped_beats_q <= '0;
-      excess_chirps_q <= '0;
-      late_long_q     <= '0;
-      late_excess_q   <= '0;
-    end else begin
-      dropped_beats_q <= dropped_beats_q + 32'($countones(port_stray));
-      excess_chirps_q <= excess_chirps_q + 32'($countones(port_excess));
-      late_long_q     <= late_long_d;
-      late_excess_q   <= late_excess_d;
-    end
-  end
-
-  always_comb begin
-    err_flags_o               = '0;
-    err_flags_o.chirp_long    = late_long_q[err_pick];
-    err_flags_o.excess_chirps = late_excess_q[err_pick];
-  end
-
-  assign err_valid_o     = late_long_q[err_pick] || late_excess_q[err_pick];
-  assign err_slot_o      = err_pick;
-  assign dropped_beats_o = dropped_beats_q;
-  assign excess_chirps_o = excess_chirps_q;
 
 endmodule

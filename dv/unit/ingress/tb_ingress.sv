@@ -657,12 +657,13 @@ module tb_ingress;
   always @(posedge clk) begin
     if (verbose && (u_dut.port_overflow != 0 || u_dut.start_abort_now != 0)) begin
       $display("cycle %0d: overflow %b start_abort %b busy %b tag_valid %b reading %b", cycle,
-               u_dut.port_overflow, u_dut.start_abort_now, u_dut.bank_busy_q, u_dut.tag_valid_q,
-               u_dut.reading_q);
+               u_dut.port_overflow, u_dut.start_abort_now, u_dut.u_write.bank_busy_q,
+               u_dut.u_write.tag_valid_q, u_dut.u_read.reading_q);
       $display(
           "  rd_active %b half %0d pair %0d index %0d out_valid %b out_last %b closed %b counts %p",
-          u_dut.rd_active_q, u_dut.rd_half_q, u_dut.rd_pair_q, u_dut.rd_index_q, u_dut.head_valid,
-          u_dut.head_last, u_dut.bank_closed_q, u_dut.bank_count_q);
+          u_dut.u_read.rd_active_q, u_dut.u_read.rd_half_q, u_dut.u_read.rd_pair_q,
+          u_dut.u_read.rd_index_q, u_dut.head_valid, u_dut.head_last, u_dut.u_write.bank_closed_q,
+          u_dut.u_write.bank_count_q);
     end
   end
 
