@@ -227,46 +227,37 @@ module sgr_ingress_buffer
   end
 
   // OUTPUT QUEUE
-  entry_t [DEPTH-1:0] queue_q;
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W-1:0] tail_q;
-  logic [PTR_W:0] count_q;
-  logic pop;
+  entry_t           head_entry;
+  logic             queue_ready;
+  logic   [PTR_W:0] queue_count;
+  logic             pop;
+
+  sgr_fifo #(
+    .WIDTH($bits(entry_t)),
+    .DEPTH(DEPTH)
+  ) u_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (s2_valid_q),
+    .in_ready_o (queue_ready),
+    .in_data_i  (s2_entry),
+    .out_valid_o(head_valid_o),
+    .out_ready_i(head_pop_i),
+    .out_data_o (head_entry),
+    .count_o    (queue_count)
+  );
 
   assign pop = head_pop_i && head_valid_o;
 
   // Credit counts the reads in flight, so the queue never overflows
-  assign read_ready_o = 32'(count_q) + 32'(s1_valid_q) + 32'(s2_valid_q) - 32'(pop) < DEPTH;
+  assign read_ready_o = 32'(queue_count) + 32'(s1_valid_q) + 32'(s2_valid_q) - 32'(pop) < DEPTH;
 
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      queue_q[tail_q] <= s2_entry;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else begin
-      if (s2_valid_q) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
-      count_q <= count_q + (PTR_W + 1)'(s2_valid_q) - (PTR_W + 1)'(pop);
-    end
-  end
-
-  assign head_valid_o  = count_q != '0;
-  assign head_half_o   = queue_q[head_q].half;
-  assign head_pair_o   = queue_q[head_q].pair;
-  assign head_index_o  = queue_q[head_q].index;
-  assign head_last_o   = queue_q[head_q].last;
-  assign head_sample_o = queue_q[head_q].sample;
-  assign head_double_o = queue_q[head_q].uncorrectable;
+  assign head_half_o = head_entry.half;
+  assign head_pair_o = head_entry.pair;
+  assign head_index_o = head_entry.index;
+  assign head_last_o = head_entry.last;
+  assign head_sample_o = head_entry.sample;
+  assign head_double_o = head_entry.uncorrectable;
 
   // EVENTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,7 +274,8 @@ module sgr_ingress_buffer
   end
 
   // CHECKS
-  `SGR_ASSERT(queue_no_overflow, count_q + (PTR_W + 1)'(s2_valid_q) <= (PTR_W + 1)'(DEPTH))
+  `SGR_ASSERT(queue_no_overflow, queue_count + (PTR_W + 1)'(s2_valid_q) <= (PTR_W + 1)'(DEPTH))
+  `SGR_ASSERT(queue_takes_every_read, s2_valid_q |-> queue_ready)
   `SGR_ASSERT(head_stable, head_valid_o && !head_pop_i |=> head_valid_o && $stable(head_index_o)
                            && $stable(head_pair_o) && $stable(head_sample_o))
   `SGR_ASSERT_KNOWN(head_valid_known, head_valid_o)
