@@ -22,9 +22,20 @@ proofs=(
   "ctrl_seq cover 16"
   "mem_port bmc 20"
   "mem_port cover 20"
+  "repair_taper control unbounded(k=1)"
+  "repair_taper data unbounded(k=1)"
 )
 
 mkdir -p "$out"
+
+# MUTANT COPIES
+# A miter that proves a surviving mutant equivalent reads a renamed copy of
+# its module with the mutant planted.
+if ! python3 dv/formal/plant_mutant.py 33 "$out/mutants"; then
+  echo "formal: cannot plant mutant 33"
+  exit 1
+fi
+
 failed=0
 start=$SECONDS
 
