@@ -282,7 +282,8 @@ def run(units):
     if not rows:
         print("mutants: no row selected")
         return 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
+    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count()))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, rows))
     tally = {}
     failed = False

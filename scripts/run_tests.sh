@@ -25,10 +25,43 @@ if [[ -f dv/known_failing.txt ]]; then
   done <dv/known_failing.txt
 fi
 
-# One test per core; builds share the cores
-export BUILD_JOBS=$(nproc)
-printf '%s\n' "${tests[@]}" | xargs -r -P "$(nproc)" -I{} \
-  bash -c 'scripts/run_test.sh "$1" >"$2/$(echo "$1" | tr / _).log" 2>&1' _ {} "$results"
+# ORDER
+# chirp_timing is the longest run, so it starts first. The other top-level tests
+# follow, then the unit tests. Within each tier the tests take turns by model,
+# so that a free core seldom waits on the lock of a model that is being built.
+first=(dv/top/chirp_timing.f)
+
+model_of() {
+  local build body
+  build=$(sed -n 's#^[[:space:]]*//[[:space:]]*build:[[:space:]]*##p' "$1" | head -n 1)
+  body=$(grep -v '^[[:space:]]*//' "$1" | sha1sum | cut -c1-12)
+  echo "$(dirname "$1"):${build:-default}:$body"
+}
+
+declare -A turn
+ordered=$(
+  for test in "${tests[@]}"; do
+    tier=2
+    [[ $test == dv/top/* ]] && tier=1
+    for name in "${first[@]}"; do
+      [[ $test == "$name" ]] && tier=0
+    done
+    model=$(model_of "$test")
+    turn[$model]=$((${turn[$model]:-0} + 1))
+    echo "$tier ${turn[$model]} $test"
+  done | sort -s -k1,1n -k2,2n | cut -d' ' -f3
+)
+mapfile -t tests <<<"$ordered"
+
+# RUN
+# One test per core, and builds share the cores. Each test's wall, user and
+# system seconds go next to its log.
+export BUILD_JOBS=${BUILD_JOBS:-$(nproc)}
+printf '%s\n' "${tests[@]}" | xargs -r -P "${TEST_JOBS:-$(nproc)}" -I{} bash -c '
+  name=$2/$(echo "$1" | tr / _)
+  TIMEFORMAT="%R %U %S"
+  { time scripts/run_test.sh "$1" >"$name.log" 2>&1; } 2>"$name.time"
+' _ {} "$results"
 
 passed=0
 failed=0
@@ -55,6 +88,16 @@ for test in "${tests[@]}"; do
     fi
   fi
 done
+
+# TIMES
+# CPU seconds are user plus system of the test and everything it started,
+# the model build included where this test was the one that built it.
+for test in "${tests[@]}"; do
+  read -r wall user system <"$results/$(echo "$test" | tr / _).time" || continue
+  echo "$test $wall $(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.1f", u + s }')"
+done | sort -k3,3nr >"$results/times.txt"
+awk '{ cpu += $3 } END { printf "test CPU time %.0f s, per test in %s\n", cpu, FILENAME }' \
+  "$results/times.txt"
 
 # Known failures ran and failed as listed; the summary counts them as skipped.
 if [[ $known_failed -gt 0 ]]; then
