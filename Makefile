@@ -30,7 +30,7 @@ test:
 	scripts/run_tests.sh
 
 elab:
-	for build in $(BUILDS); do scripts/elab.sh $$build || exit 1; done
+	scripts/elab.sh $(BUILDS)
 
 formal:
 	bash dv/formal/run.sh
