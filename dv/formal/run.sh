@@ -14,28 +14,48 @@ for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
 done
 
 # PROOFS
-# Each line gives the sby file, its task and the depth the result covers.
+# Each line gives the sby file, its task and the depth the result covers. The
+# longest proof comes first, and the others share the remaining cores.
 proofs=(
+  "mem_port bmc 20"
   "det_list prove unbounded(k=4)"
   "det_list cover 20"
   "ctrl_seq prove unbounded(pdr)"
   "ctrl_seq cover 16"
-  "mem_port bmc 20"
   "mem_port cover 20"
 )
 
 mkdir -p "$out"
-failed=0
 start=$SECONDS
 
+prove() {
+  local name=$1 task=$2
+  local work="$out/${name}_$task"
+  local began=$SECONDS
+  sby -f -d "$work" "dv/formal/$name.sby" "$task" >"$work.log" 2>&1
+  echo $((SECONDS - began)) >"$work.seconds"
+}
+
+running=0
+for entry in "${proofs[@]}"; do
+  read -r name task depth <<<"$entry"
+  if [ "$running" -ge "${FORMAL_JOBS:-$(nproc)}" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  running=$((running + 1))
+  prove "$name" "$task" &
+done
+wait
+
+# REPORT
+failed=0
 for entry in "${proofs[@]}"; do
   read -r name task depth <<<"$entry"
   work="$out/${name}_$task"
-  began=$SECONDS
-  sby -f -d "$work" "dv/formal/$name.sby" "$task" >"$work.log" 2>&1
   status=$(awk '{print $1}' "$work/status" 2>/dev/null)
   status=${status:-ERROR}
-  printf '%-10s %-6s %-8s depth %-15s %4ds\n' "$name" "$task" "$status" "$depth" $((SECONDS - began))
+  printf '%-10s %-6s %-8s depth %-15s %4ds\n' "$name" "$task" "$status" "$depth" "$(cat "$work.seconds")"
   if [ "$status" != "PASS" ]; then
     failed=1
   fi
