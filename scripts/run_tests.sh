@@ -38,14 +38,23 @@ model_of() {
   echo "$(dirname "$1"):${build:-default}:$body"
 }
 
+# The first tests are taken out and put in front before the turns are counted.
+leading=()
+trailing=()
+for test in "${tests[@]}"; do
+  if [[ " ${first[*]} " == *" $test "* ]]; then
+    leading+=("$test")
+  else
+    trailing+=("$test")
+  fi
+done
+
 declare -A turn
 ordered=$(
-  for test in "${tests[@]}"; do
+  for test in "${leading[@]}" "${trailing[@]}"; do
     tier=2
     [[ $test == dv/top/* ]] && tier=1
-    for name in "${first[@]}"; do
-      [[ $test == "$name" ]] && tier=0
-    done
+    [[ " ${leading[*]} " == *" $test "* ]] && tier=0
     model=$(model_of "$test")
     turn[$model]=$((${turn[$model]:-0} + 1))
     echo "$tier ${turn[$model]} $test"
