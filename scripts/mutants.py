@@ -282,7 +282,7 @@ def run(units):
     if not rows:
         print("mutants: no row selected")
         return 0
-    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count()))
+    jobs = int(os.environ.get("MUTANT_JOBS", len(os.sched_getaffinity(0))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, rows))
     tally = {}
