@@ -20,26 +20,29 @@ FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_inden
 all: ci
 
 # CI
+# Each step ends with its wall time and the CPU time of everything it ran.
+SHELL := /bin/bash
+TIMED = TIMEFORMAT='$@: %R s wall, %U s user, %S s system'; time
+
 ci: lint test elab formal mutants-ci
 
 lint:
-	scripts/lint.sh $(BUILDS)
-	python3 scripts/gen_regs.py --check
+	$(TIMED) { scripts/lint.sh $(BUILDS) && python3 scripts/gen_regs.py --check; }
 
 test:
-	scripts/run_tests.sh
+	$(TIMED) scripts/run_tests.sh
 
 elab:
-	scripts/elab.sh $(BUILDS)
+	$(TIMED) scripts/elab.sh $(BUILDS)
 
 formal:
-	bash dv/formal/run.sh
+	$(TIMED) bash dv/formal/run.sh
 
 mutants:
-	python3 scripts/mutants.py run
+	$(TIMED) python3 scripts/mutants.py run
 
 mutants-ci:
-	python3 scripts/mutants.py run --units $$(cat dv/mutants/ci_units.txt)
+	$(TIMED) python3 scripts/mutants.py run --units $$(cat dv/mutants/ci_units.txt)
 
 # OUTSIDE CI
 model:
