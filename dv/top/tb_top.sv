@@ -488,19 +488,51 @@ module tb_top;
     apb_locked = 1'b0;
   endtask
 
-  task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+  // Every access runs in the one process below and callers only post it. Verilator inlines a task
+  // at each call site, and the host task inlined at some 400 calls made the main process too large
+  // to compile in reasonable time.
+  logic [15:0] apb_addr;
+  logic [31:0] apb_wdata;
+  logic [31:0] apb_rdata;
+  bit          apb_write;
+  bit          apb_expect_error;
+  int unsigned apb_posted = 0;
+  int unsigned apb_served = 0;
+
+  initial begin
+    forever begin
+      wait (apb_posted != apb_served);
+      if (apb_write) begin
+        u_apb.write(apb_addr, apb_wdata, apb_expect_error);
+        if (!apb_expect_error) $fwrite(regs_fd, "%04h %08h\n", apb_addr, apb_wdata);
+      end else begin
+        u_apb.read(apb_addr, apb_rdata, apb_expect_error);
+      end
+      check_wait_states(apb_addr, apb_write);
+      apb_served++;
+    end
+  end
+
+  task automatic reg_access(logic [15:0] addr, bit write, logic [31:0] wdata, bit expect_error,
+                            output logic [31:0] rdata);
     lock();
-    u_apb.write(addr, data, expect_error);
-    if (!expect_error) $fwrite(regs_fd, "%04h %08h\n", addr, data);
-    check_wait_states(addr, 1'b1);
+    apb_addr = addr;
+    apb_write = write;
+    apb_wdata = wdata;
+    apb_expect_error = expect_error;
+    apb_posted++;
+    wait (apb_served == apb_posted);
+    rdata = apb_rdata;
     unlock();
   endtask
 
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+    logic [31:0] unused;
+    reg_access(addr, 1'b1, data, expect_error, unused);
+  endtask
+
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data, input bit expect_error = 1'b0);
-    lock();
-    u_apb.read(addr, data, expect_error);
-    check_wait_states(addr, 1'b0);
-    unlock();
+    reg_access(addr, 1'b0, '0, expect_error, data);
   endtask
 
   // An access takes its setup and one access cycle, a table read one more.
