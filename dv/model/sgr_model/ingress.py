@@ -42,6 +42,36 @@ def make_data(samples):
     return data
 
 
+@dataclass
+class BeatTable:
+    """A recording held as columns, one row per beat in arrival order."""
+
+    cycle: np.ndarray
+    port: np.ndarray
+    user: np.ndarray
+    last: np.ndarray
+    words: np.ndarray  # (beats, 4) uint32, word j holds channel 4 * port + j
+
+    def __len__(self):
+        return len(self.cycle)
+
+    @classmethod
+    def from_beats(cls, beats):
+        words = np.array([[(b.data >> (32 * j)) & 0xFFFFFFFF for j in range(4)] for b in beats],
+                         dtype=np.uint32).reshape(-1, 4)
+        return cls(np.array([b.cycle for b in beats], dtype=np.int64),
+                   np.array([b.port for b in beats], dtype=np.int64),
+                   np.array([b.user for b in beats], dtype=np.int64),
+                   np.array([b.last for b in beats], dtype=np.int64), words)
+
+    def samples(self, rows):
+        """I and Q of the given rows, each (rows, 4) int64."""
+        words = self.words[rows]
+        i = (words & 0xFFFF).astype(np.uint16).view(np.int16).astype(np.int64)
+        q = (words >> 16).astype(np.uint16).view(np.int16).astype(np.int64)
+        return i, q
+
+
 def read_beats(path):
     """Recording from a text file.
 
@@ -145,11 +175,13 @@ def all_granted(profile):
 def frame_ingress(beats, build, sequencer, overflow_aborts=()):
     """Apply the framing rules to a recording.
 
-    sequencer(request_index) -> (granted, frame_number, profile) answers each
-    frame request in order (see all_granted). overflow_aborts lists request
-    indices that the chirp buffer overflow aborted. Returns an IngressResult.
+    beats is a list of Beat or a BeatTable. sequencer(request_index) ->
+    (granted, frame_number, profile) answers each frame request in order (see
+    all_granted). overflow_aborts lists request indices that the chirp buffer
+    overflow aborted. Returns an IngressResult.
     """
     build = build or Build()
+    table = beats if isinstance(beats, BeatTable) else BeatTable.from_beats(beats)
     ports = [_Port() for _ in range(build.num_ports)]
     result = IngressResult()
     frames = result.frames
@@ -209,17 +241,23 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         else:
             join(p, request())
 
-    for beat in beats:
-        p = beat.port
+    # Samples are placed after the walk, so the walk only notes where each stored beat goes.
+    stored_row = []
+    stored_frame = []
+    stored_chirp = []
+    stored_beat = []
+
+    columns = zip(table.cycle.tolist(), table.port.tolist(), table.user.tolist(), table.last.tolist())
+    for row, (cycle, p, user, last) in enumerate(columns):
         port = ports[p]
 
         # chirp timeout
         if active(port.frame) and port.open:
             timeout = frames[port.frame].profile.chirp_timeout
-            if timeout and beat.cycle - port.last_cycle > timeout:
+            if timeout and cycle - port.last_cycle > timeout:
                 close_chirp(p, True)
 
-        if beat.user & TUSER_FRAME:
+        if user & TUSER_FRAME:
             frame_start(p)
             port = ports[p]
         if not active(port.frame):
@@ -228,7 +266,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         chirps = frame.profile.loops * build.num_tx
 
         # chirp start
-        if beat.user & (TUSER_CHIRP | TUSER_FRAME):
+        if user & (TUSER_CHIRP | TUSER_FRAME):
             if port.open:
                 close_chirp(p, True)
             if port.chirp == chirps:
@@ -241,7 +279,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
             port.open = True
             port.beat = 0
             port.chirp += 1
-            if (beat.user >> 2) & 0xF != (port.chirp - 1) % build.num_tx:
+            if (user >> 2) & 0xF != (port.chirp - 1) % build.num_tx:
                 frame.slot_error_chirps.add(port.chirp - 1)
                 frame.errors |= error_mask("slot_error")
         elif port.excess:
@@ -253,17 +291,15 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
             continue
 
         # sample store
-        c, k = port.chirp - 1, port.beat
-        for j, (i, q) in enumerate(beat.samples()):
-            frame.re[c, 4 * p + j, k] = i
-            frame.im[c, 4 * p + j, k] = q
-            if i in (-32768, 32767) or q in (-32768, 32767):
-                frame.adc_sat[4 * p + j] += 1
+        stored_row.append(row)
+        stored_frame.append(port.frame)
+        stored_chirp.append(port.chirp - 1)
+        stored_beat.append(port.beat)
         port.beat += 1
-        port.last_cycle = beat.cycle
+        port.last_cycle = cycle
         if port.beat == frame.profile.n:
             close_chirp(p, False)
-        elif beat.last:
+        elif last:
             close_chirp(p, True)
 
     # chirps left open at the end of the recording time out
@@ -275,6 +311,24 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         if frames[index].granted and frames[index].status in ("open", "complete"):
             frames[index].status = "aborted"
             result.frames_aborted += 1
+
+    stored_row = np.array(stored_row, dtype=np.int64)
+    stored_frame = np.array(stored_frame, dtype=np.int64)
+    stored_chirp = np.array(stored_chirp, dtype=np.int64)
+    stored_beat = np.array(stored_beat, dtype=np.int64)
+    lanes = np.arange(4)
+    for index in np.unique(stored_frame).tolist():
+        frame = frames[index]
+        mine = stored_frame == index
+        rows = stored_row[mine]
+        i, q = table.samples(rows)
+        chirp = stored_chirp[mine][:, None]
+        channel = 4 * table.port[rows][:, None] + lanes
+        k = stored_beat[mine][:, None]
+        frame.re[chirp, channel, k] = i
+        frame.im[chirp, channel, k] = q
+        full_scale = (i == -32768) | (i == 32767) | (q == -32768) | (q == 32767)
+        frame.adc_sat += np.bincount(channel[full_scale], minlength=build.num_rx)[:build.num_rx]
 
     for frame in frames:
         for c in frame.slot_error_chirps:
