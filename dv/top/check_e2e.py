@@ -6,6 +6,7 @@ same samples, and every --detect cell (range:Doppler) must have a record within 
 """
 
 import argparse
+import re
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -16,7 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from sgr_model import compare, stages  # noqa: E402
 from sgr_model.chain import run_frame  # noqa: E402
-from sgr_model.ingress import Beat, frame_ingress  # noqa: E402
+from sgr_model.ingress import BeatTable, frame_ingress  # noqa: E402
 from sgr_model.params import Build, Profile, Tables  # noqa: E402
 from sgr_model.repair import RepairState  # noqa: E402
 
@@ -28,6 +29,48 @@ U32_MAX = 0xFFFFFFFF
 # The angle interpolation floors to 1/256 bin and the TDM twiddle index to 1/1024 turn, so a few
 # steps of azimuth error against float64 are expected (the reference model's own bound).
 TDM_AZIMUTH_ERROR = 8
+
+
+DIGIT_VALUE = np.full(256, 255, dtype=np.uint8)
+DIGIT_VALUE[ord(" ")] = 0
+for _value, _char in enumerate("0123456789abcdef"):
+    DIGIT_VALUE[ord(_char)] = _value
+    DIGIT_VALUE[ord(_char.upper())] = _value
+
+
+def recording_segments(path):
+    """Lines of a recording as one (lines, width) byte array per reset segment.
+
+    Every data line of the testbench's recordings has the same width, so each segment is cut into
+    fields by column. A "# reset N" line starts segment N.
+    """
+    raw = Path(path).read_bytes()
+    segments = {}
+    segment = 0
+    position = 0
+    for mark in list(re.finditer(rb"^# reset (\d+)\n", raw, re.M)) + [None]:
+        end = len(raw) if mark is None else mark.start()
+        block = np.frombuffer(raw, dtype=np.uint8, count=end - position, offset=position)
+        if len(block):
+            width = int(np.argmax(block == ord("\n"))) + 1
+            if len(block) % width or np.any(block[width - 1::width] != ord("\n")):
+                raise ValueError(f"{path}: lines of unequal width in segment {segment}")
+            segments[segment] = block.reshape(-1, width)
+        if mark is not None:
+            segment = int(mark.group(1))
+            position = mark.end()
+    return segments
+
+
+def column(block, start, digits, base=16):
+    """Unsigned values of a fixed-width field of at most 16 hex or 19 decimal digits."""
+    values = DIGIT_VALUE[block[:, start:start + digits]]
+    if np.any(values >= base):
+        raise ValueError(f"field at column {start} is not a base-{base} number")
+    out = np.zeros(len(block), dtype=np.uint64)
+    for digit in range(digits):
+        out = out * np.uint64(base) + values[:, digit]
+    return out
 
 
 def read_dump(path):
@@ -105,15 +148,19 @@ class Run:
         self.cube_writes = self._split_writes()
 
     def _split_beats(self):
-        segments = [[] for _ in range(self.segments)]
-        segment = 0
-        with open(self.folder / "adc_beats.txt") as handle:
-            for line in handle:
-                if line.startswith("# reset"):
-                    segment = int(line.split()[2])
-                    continue
-                c, p, user, last, data = line.split()
-                segments[segment].append(Beat(int(c), int(p), int(user, 16), int(last), int(data, 16)))
+        # cycle (10 digits), port, TUSER, TLAST and TDATA, channel 4p + 3 first
+        blocks = recording_segments(self.folder / "adc_beats.txt")
+        segments = []
+        for segment in range(self.segments):
+            block = blocks.get(segment, np.zeros((0, 51), dtype=np.uint8))
+            if block.shape[1] != 51:
+                raise ValueError(f"adc_beats.txt: lines of {block.shape[1]} bytes, expected 51")
+            words = np.stack([column(block, 18 + 8 * (3 - j), 8) for j in range(4)], axis=1)
+            segments.append(BeatTable(column(block, 0, 10, 10).astype(np.int64),
+                                      column(block, 11, 1, 10).astype(np.int64),
+                                      column(block, 13, 2).astype(np.int64),
+                                      column(block, 16, 1, 10).astype(np.int64),
+                                      words.astype(np.uint32)))
         return segments
 
     def _split_registers(self):
@@ -131,17 +178,20 @@ class Run:
         return segments
 
     def _split_writes(self):
-        """Cube writer bursts per segment as (address, data bytes, strobe) in write order."""
-        segments = [[] for _ in range(self.segments)]
-        segment = 0
-        with open(self.folder / "axi_writes.txt") as handle:
-            for line in handle:
-                if line.startswith("# reset"):
-                    segment = int(line.split()[2])
-                    continue
-                ident, addr, strobe, data = line.split()
-                if int(ident) == 0:
-                    segments[segment].append((int(addr, 16), bytes.fromhex(data), int(strobe, 16)))
+        """Cube writer beats per segment as (addresses, data bytes, strobes) in write order."""
+        # AWID, address (10 digits), strobes (8) and data (64, lowest address first)
+        blocks = recording_segments(self.folder / "axi_writes.txt")
+        segments = []
+        for segment in range(self.segments):
+            block = blocks.get(segment, np.zeros((0, 87), dtype=np.uint8))
+            if block.shape[1] != 87:
+                raise ValueError(f"axi_writes.txt: lines of {block.shape[1]} bytes, expected 87")
+            block = block[column(block, 0, 1, 10) == 0]
+            nibbles = DIGIT_VALUE[block[:, 22:86]].reshape(-1, 32, 2)
+            if np.any(nibbles >= 16):
+                raise ValueError("axi_writes.txt: data is not hex")
+            segments.append((column(block, 2, 10).astype(np.int64), nibbles[:, :, 0] * 16 + nibbles[:, :, 1],
+                             column(block, 13, 8).astype(np.int64)))
         return segments
 
 
@@ -164,36 +214,39 @@ def cube_runs(writes, cube_bases, region):
     """Split cube-writer beats into one run per frame, in frame order.
 
     A frame writes every beat of its cube exactly once, so a change of slot or a beat written a
-    second time starts the next frame. Returns a list of (slot, {offset: data}, partial strobes).
+    second time starts the next frame. Returns a list of (slot, offsets, data, partial strobes).
     """
-    runs = []
+    addr, data, strobe = writes
+    slot = np.full(len(addr), -1, dtype=np.int64)
+    for s, base in enumerate(cube_bases):
+        slot[(addr >= base) & (addr < base + region)] = s
+    inside = slot >= 0
+    addr, data, strobe, slot = addr[inside], data[inside], strobe[inside], slot[inside]
+    offset = addr - np.array(cube_bases, dtype=np.int64)[slot] if len(addr) else addr
+
+    starts = []
     current = None
-    for addr, data, strobe in writes:
-        slot = None
-        for s, base in enumerate(cube_bases):
-            if base <= addr < base + region:
-                slot = s
-        if slot is None:
-            continue
-        offset = addr - cube_bases[slot]
-        if current is None or current[0] != slot or offset in current[1]:
-            current = (slot, {}, [0])
-            runs.append(current)
-        if strobe != 0xFFFFFFFF:
-            current[2][0] += 1
-        current[1][offset] = data
-    return [(slot, beats, partial[0]) for slot, beats, partial in runs]
+    seen = set()
+    for index, (s, o) in enumerate(zip(slot.tolist(), offset.tolist())):
+        if s != current or o in seen:
+            starts.append(index)
+            current = s
+            seen = set()
+        seen.add(o)
+    bounds = zip(starts, starts[1:] + [len(addr)])
+    return [(int(slot[first]), offset[first:end], data[first:end], int(np.sum(strobe[first:end] != 0xFFFFFFFF)))
+            for first, end in bounds]
 
 
-def cube_image(beats, size):
+def cube_image(offsets, data, size):
     """Bytes of one cube from its written beats, and the number of bytes written inside it."""
-    image = bytearray(size)
-    written = 0
-    for offset, data in beats.items():
-        if offset < size:
-            image[offset:offset + len(data)] = data
-            written += len(data)
-    return bytes(image), written, len(beats) * 32 - written
+    if np.any(offsets % 32):
+        raise ValueError("cube write not aligned to a beat")
+    inside = offsets < size
+    image = np.zeros((size // 32, 32), dtype=np.uint8)
+    image[offsets[inside] // 32] = data[inside]
+    written = int(np.sum(inside)) * 32
+    return image.tobytes(), written, len(offsets) * 32 - written
 
 
 def ring_frames(run, segment):
@@ -479,8 +532,8 @@ def check_segment(run, segment, report):
         # range cube as written
         index = run_of[number]
         if index is not None:
-            slot, beats, bad_strobes = runs[index]
-            image, written, outside = cube_image(beats, cube_bytes)
+            slot, offsets, data, bad_strobes = runs[index]
+            image, written, outside = cube_image(offsets, data, cube_bytes)
             if written != cube_bytes or outside:
                 out(f"range_cube {written} bytes written, expected {cube_bytes}, {outside} bytes past the cube")
                 count += 1

@@ -374,7 +374,7 @@ module tb_top;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (tvalid[p] && !tready[p] && rst_n) beats_lost++;
       if (tvalid[p] && tready[p] && beats_fd != 0) begin
-        $fwrite(beats_fd, "%0d %0d %02h %0d %032h\n", cycle, p, tuser[p], tlast[p], tdata[p]);
+        $fwrite(beats_fd, "%10d %0d %02h %0d %032h\n", 32'(cycle), p, tuser[p], tlast[p], tdata[p]);
         beats_recorded++;
         if (streaming) last_beat_cycle[command_frame] = cycle;
       end
