@@ -73,6 +73,14 @@ package sgr_tb_pkg;
     return (real'(z >> 11) + 0.5) / 9007199254740992.0;
   endfunction
 
+  // Terms of one channel that stay fixed over a chirp
+  class sgr_chirp_terms;
+    real target_amplitude[$];
+    real target_offset   [$];  // phase from the array position
+    real spread_amplitude[$];
+    real spread_phase    [$];  // turns
+  endclass
+
   class sgr_scene;
     target_t     targets    [$];
     target_t     spreads    [$];  // a new random phase every loop, so the power fills the row
@@ -146,40 +154,50 @@ package sgr_tb_pkg;
       $fclose(fd);
     endfunction
 
-    // Noise-free value of receive channel rx, chirp c, sample k, as (I, Q) in LSB.
-    function void signal(int frame, int port, int unsigned rx, int unsigned c, int unsigned k,
-                         int unsigned n_log2, int unsigned l_log2, output real re, output real im);
+    // The scene must not change between this call and the last signal() of the chirp.
+    function void chirp_terms(int frame, int unsigned rx, int unsigned c, sgr_chirp_terms terms);
       int unsigned v = (c % NUM_TX) * NUM_RX + rx;
       real column = real'(array_column(v));
       real row = real'(array_row(v));
+      terms.target_amplitude.delete();
+      terms.target_offset.delete();
+      terms.spread_amplitude.delete();
+      terms.spread_phase.delete();
+      foreach (targets[t]) begin
+        real az = targets[t].azimuth * PI / 180.0;
+        real el = targets[t].elevation * PI / 180.0;
+        terms.target_amplitude.push_back(32768.0 * (10.0 ** (targets[t].amplitude / 20.0)));
+        terms.target_offset.push_back(PI * (column * $sin(az) * $cos(el) + row * $sin(el)));
+      end
+      foreach (spreads[t]) begin
+        longint unsigned key = (longint'(seed) << 48) ^ (longint'(frame) << 32) ^
+                               (longint'(c / NUM_TX) << 8) ^ longint'(t);
+        terms.spread_amplitude.push_back(32768.0 * (10.0 ** (spreads[t].amplitude / 20.0)));
+        terms.spread_phase.push_back(hash_uniform(key));
+      end
+    endfunction
+
+    // Noise-free value of receive channel rx, chirp c, sample k, as (I, Q) in LSB, from the terms
+    // that chirp_terms() gave for the channel and chirp.
+    function void signal(int frame, int port, int unsigned rx, int unsigned c, int unsigned k,
+                         int unsigned n_log2, int unsigned l_log2, sgr_chirp_terms terms,
+                         output real re, output real im);
       real n = real'(1 << n_log2);
       real loops = real'(1 << l_log2);
       real slow_time = real'(c) / real'(NUM_TX);  // loops, transmit slots included
       re = dc_i;
       im = dc_q;
       foreach (targets[t]) begin
-        real az = targets[t].azimuth * PI / 180.0;
-        real el = targets[t].elevation * PI / 180.0;
-        real amplitude = 32768.0 * (10.0 ** (targets[t].amplitude / 20.0));
         real phase = 2.0 * PI * (targets[t].range_bin * real'(k) / n +
                                  targets[t].doppler_bin * slow_time / loops)
-                     + PI * (column * $sin(
-            az
-        ) * $cos(
-            el
-        ) + row * $sin(
-            el
-        )) + targets[t].phase;
-        re += amplitude * $cos(phase);
-        im += amplitude * $sin(phase);
+                     + terms.target_offset[t] + targets[t].phase;
+        re += terms.target_amplitude[t] * $cos(phase);
+        im += terms.target_amplitude[t] * $sin(phase);
       end
       foreach (spreads[t]) begin
-        longint unsigned key = (longint'(seed) << 48) ^ (longint'(frame) << 32) ^
-                               (longint'(c / NUM_TX) << 8) ^ longint'(t);
-        real amplitude = 32768.0 * (10.0 ** (spreads[t].amplitude / 20.0));
-        real phase = 2.0 * PI * (spreads[t].range_bin * real'(k) / n + hash_uniform(key));
-        re += amplitude * $cos(phase);
-        im += amplitude * $sin(phase);
+        real phase = 2.0 * PI * (spreads[t].range_bin * real'(k) / n + terms.spread_phase[t]);
+        re += terms.spread_amplitude[t] * $cos(phase);
+        im += terms.spread_amplitude[t] * $sin(phase);
       end
       foreach (interferers[b]) begin
         if ((interferers[b].frame < 0 || interferers[b].frame == frame) &&

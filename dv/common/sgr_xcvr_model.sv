@@ -18,6 +18,7 @@ module sgr_xcvr_model
 
   sgr_scene scene;
   sgr_random rng;
+  sgr_chirp_terms terms[CHANNELS];
 
   // TIMING
   int unsigned beat_interval = 1;  // cycles from one beat to the next
@@ -43,6 +44,7 @@ module sgr_xcvr_model
     m_axis_tuser_o = '0;
     m_axis_tlast_o = 1'b0;
     rng = new(64'(SEED) * 64'd131 + 64'(PORT));
+    foreach (terms[j]) terms[j] = new();
   end
 
   always @(posedge clk_i) begin
@@ -72,7 +74,7 @@ module sgr_xcvr_model
       real im;
       logic [15:0] sample_i;
       logic [15:0] sample_q;
-      scene.signal(frame, PORT, CHANNELS * PORT + j, chirp, k, n_log2, l_log2, re, im);
+      scene.signal(frame, PORT, CHANNELS * PORT + j, chirp, k, n_log2, l_log2, terms[j], re, im);
       sample_i = quantize(re + scene.noise * rng.gauss());
       sample_q = quantize(im + scene.noise * rng.gauss());
       if (sample_i == 16'h8000 || sample_i == 16'h7fff || sample_q == 16'h8000 ||
@@ -118,6 +120,9 @@ module sgr_xcvr_model
       int unsigned slot = slot_value.exists(key) ? slot_value[key] : c % NUM_TX;
       int unsigned elapsed = 0;
 
+      for (int unsigned j = 0; j < CHANNELS; j++) begin
+        scene.chirp_terms(frame, CHANNELS * PORT + j, c, terms[j]);
+      end
       for (int unsigned k = 0; k < sent + extra; k++) begin
         logic [AXIS_USER_W-1:0] user = '0;
         if (k == 0) begin
