@@ -321,16 +321,28 @@ module sgr_axi_mem_model
 
   // RESPONSE CHOICE
   // Only the oldest entry of each ID may go, which keeps AXI order within an ID.
+  // Eligible entries are counted first and the chosen one found again, so no list is built on
+  // every cycle.
   function automatic int pick_response(ref burst_t queue[$], input bit allow_reorder);
-    int eligible[$];
     bit [NUM_IDS-1:0] seen = '0;
+    int unsigned eligible = 0;
+    int unsigned choice;
     foreach (queue[k]) begin
-      if (!seen[queue[k].id] && queue[k].due <= cycle) eligible.push_back(k);
+      if (!seen[queue[k].id] && queue[k].due <= cycle) eligible++;
       seen[queue[k].id] = 1'b1;
       if (!allow_reorder) break;
     end
-    if (eligible.size() == 0) return -1;
-    return eligible[random_below(eligible.size())];
+    if (eligible == 0) return -1;
+    choice = random_below(eligible);
+    seen = '0;
+    foreach (queue[k]) begin
+      if (!seen[queue[k].id] && queue[k].due <= cycle) begin
+        if (choice == 0) return k;
+        choice--;
+      end
+      seen[queue[k].id] = 1'b1;
+    end
+    return -1;
   endfunction
 
   function automatic int find_seq(ref burst_t queue[$], input longint unsigned seq);
