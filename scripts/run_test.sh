@@ -75,8 +75,11 @@ mkdir -p "$obj"
   fi
   rm -f "$obj/stamp"
   echo "$sources" >"$obj/rtl.f"
+  # The model is compiled at -O1 rather than the default -Os, because the compile took more CPU
+  # than most simulations and -O1 takes about a third less.
   verilator --binary --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique \
+    -MAKEFLAGS "OPT_FAST=-O1" \
     -j "${BUILD_JOBS:-$(nproc)}" \
     -I"$rtl_root" -f "$obj/rtl.f" -f "$test_file" \
     --Mdir "$obj" -o sim &&
