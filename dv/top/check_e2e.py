@@ -6,7 +6,6 @@ same samples, and every --detect cell (range:Doppler) must have a record within 
 """
 
 import argparse
-import re
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -45,20 +44,26 @@ def recording_segments(path):
     fields by column. A "# reset N" line starts segment N.
     """
     raw = Path(path).read_bytes()
+    marks = []
+    start = raw.find(b"# reset ")
+    while start >= 0:
+        if start == 0 or raw[start - 1] == ord("\n"):
+            marks.append(start)
+        start = raw.find(b"# reset ", start + 1)
     segments = {}
     segment = 0
     position = 0
-    for mark in list(re.finditer(rb"^# reset (\d+)\n", raw, re.M)) + [None]:
-        end = len(raw) if mark is None else mark.start()
-        block = np.frombuffer(raw, dtype=np.uint8, count=end - position, offset=position)
+    for mark in marks + [len(raw)]:
+        block = np.frombuffer(raw, dtype=np.uint8, count=mark - position, offset=position)
         if len(block):
             width = int(np.argmax(block == ord("\n"))) + 1
             if len(block) % width or np.any(block[width - 1::width] != ord("\n")):
                 raise ValueError(f"{path}: lines of unequal width in segment {segment}")
             segments[segment] = block.reshape(-1, width)
-        if mark is not None:
-            segment = int(mark.group(1))
-            position = mark.end()
+        if mark < len(raw):
+            line_end = raw.index(b"\n", mark)
+            segment = int(raw[mark + len(b"# reset "):line_end])
+            position = line_end + 1
     return segments
 
 
