@@ -250,9 +250,10 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
     columns = zip(table.cycle.tolist(), table.port.tolist(), table.user.tolist(), table.last.tolist())
     for row, (cycle, p, user, last) in enumerate(columns):
         port = ports[p]
+        live = active(port.frame)
 
-        # chirp timeout
-        if active(port.frame) and port.open:
+        # chirp timeout, which leaves the frame active
+        if live and port.open:
             timeout = frames[port.frame].profile.chirp_timeout
             if timeout and cycle - port.last_cycle > timeout:
                 close_chirp(p, True)
@@ -260,13 +261,14 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         if user & TUSER_FRAME:
             frame_start(p)
             port = ports[p]
-        if not active(port.frame):
+            live = active(port.frame)
+        if not live:
             continue
         frame = frames[port.frame]
-        chirps = frame.profile.loops * build.num_tx
 
         # chirp start
         if user & (TUSER_CHIRP | TUSER_FRAME):
+            chirps = frame.profile.loops * build.num_tx
             if port.open:
                 close_chirp(p, True)
             if port.chirp == chirps:
