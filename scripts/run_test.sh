@@ -75,8 +75,8 @@ mkdir -p "$obj"
   fi
   rm -f "$obj/stamp"
   echo "$sources" >"$obj/rtl.f"
-  # The model is compiled at -O1 rather than the default -Os, because the compile took more CPU
-  # than most simulations and -O1 takes about a third less.
+  # Models are compiled at -O1 rather than the default -Os. That halves the compile time of the
+  # top-level model, which took more CPU than most of its tests, and e2e_small runs as fast.
   verilator --binary --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique \
     -MAKEFLAGS "OPT_FAST=-O1" \
