@@ -75,8 +75,11 @@ mkdir -p "$obj"
   fi
   rm -f "$obj/stamp"
   echo "$sources" >"$obj/rtl.f"
+  # Models are compiled at -O1 rather than the default -Os. That halves the compile time of the
+  # top-level model, which took more CPU than most of its tests, and e2e_small runs as fast.
   verilator --binary --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique \
+    -MAKEFLAGS "OPT_FAST=-O1" \
     -j "${BUILD_JOBS:-$(nproc)}" \
     -I"$rtl_root" -f "$obj/rtl.f" -f "$test_file" \
     --Mdir "$obj" -o sim &&
