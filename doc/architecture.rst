@@ -121,7 +121,7 @@ The three buffers rotate through fill, compute and write-back, and a buffer is i
 
 Fill beats return in any order, so the fill turns the beat index into the bank pair and word with a constant multiply by the reciprocal of three (``word = (b * 43691) >> 17``, exact for every 16-bit ``b`` and checked by an assertion), never a divider. Compute and write-back walk their words in order and keep the bank and word in counters.
 
-Compute reads and writes the same buffer in one cycle. The first result of group ``g`` is written ``L + 37`` cycles after its first read, so the group being written trails the group being read by one to three groups and never sits in the same bank. The read still yields to the write if both name the same bank, because the lanes cannot be stalled. A cover point marks those cycles, and the unit testbench counts them (none so far). When compute moves on to the next plane its reads go to the next buffer while the last results of the previous plane are still written into their own buffer.
+Compute reads and writes the same buffer in one cycle. The first result of group ``g`` is written ``L + 37`` cycles after its first read, so the group being written trails the group being read by one to three groups and never sits in the same bank. Reads therefore do not wait for writes. An assertion in compute and another in the plane buffer check that a read and a write of one buffer never name the same bank. When compute moves on to the next plane its reads go to the next buffer while the last results of the previous plane are still written into their own buffer.
 
 Reads take two cycles. The RAM output passes the buffer select into a code register, and the decoders sit behind it (one for the compute word and two for the write-back beat). A single-bit error is corrected on the way out. A double error passes the word on as read, so the frame completes, and sets ``ecc_double`` in the error flags of the frame that owns the buffer. Three encoders sit in front of the banks (two for the fill beat and one for the compute word). Error injection flips bits of the encoder output. An armed injection goes into one word, the compute word ahead of the low word of a fill beat, and then waits for control to disarm it. A continuous injection goes into every word written. The event port reports, per cycle, the number of corrected and of uncorrectable reads and the address of one uncorrectable word as ``{buffer, bank, word}`` (2, 3 and 15 bits).
 

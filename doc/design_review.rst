@@ -146,8 +146,8 @@ The plane buffers in six single-port banks were reviewed in the same way after t
      - Doppler unit test with ``L`` going from 256 to 32 and back between frames (``dv/unit/doppler/doppler_l256.f``), cover point ``frame_change_waits``.
    * - A compute read that yields to a result write in the same bank would lose its word, because the lanes cannot stall. The group distance (two or three groups at ``L = 32``, one or two above) means it can never happen.
      - low
-     - Not changed in this round. The cover point for a yield is never hit in any test, and the known-issues list carries the case.
-     - Doppler unit tests count the yield cycles and see none.
+     - The yield is removed, because the case cannot occur. Reads no longer wait on writes, and assertions in compute and in the plane buffer fail if a read and a write of one buffer name the same bank.
+     - Doppler unit tests, with assertions on.
    * - The first result is written ``L + 37`` cycles after the first read, which the notes set against a lane latency of ``L + 40``.
      - low
      - The figure is the measured one. The notes were not changed.

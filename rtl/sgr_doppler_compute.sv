@@ -81,7 +81,6 @@ module sgr_doppler_compute
   logic [             GROUP_W-1:0] group_q;
   logic [              BANK_W-1:0] bank_q;
   logic [               COL_W-1:0] col_q;
-  logic                            read_blocked;
   logic [              LOOP_W-1:0] loop_last;
   logic                            issue;
   logic                            issue_last;
@@ -141,13 +140,13 @@ module sgr_doppler_compute
   end
 
   // Reads are issued only against free feed entries, so the read and window
-  // stages never stall. A read also yields to a result write into the same
-  // bank, because the banks have one port and the lanes cannot wait.
+  // stages never stall. Reads do not wait for result writes. Groups g and
+  // g + 6 share a bank, and the results of g are all written about 2L + 37
+  // cycles after its first read, well before reads reach g + 6 at 6L.
   logic word_valid_q;
   logic mul_valid_q;
 
-  assign read_blocked = wr_en_o && (wr_buf_o == in_buf_q) && (wr_bank_o == bank_q);
-  assign issue = in_active_q && !read_blocked && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
+  assign issue = in_active_q && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
       32'(word_valid_q) + 32'(mul_valid_q) < FEED_DEPTH);
 
   assign rd_en_o = issue;
@@ -569,6 +568,7 @@ module sgr_doppler_compute
       lane_out_valid[0] |-> lane_out_index == {LANES{lane_out_index[0]}} && lane_out_last == {LANES{lane_out_last[0]}})
   `SGR_ASSERT(output_has_plane, lane_out_valid[0] |-> plane_valid)
   `SGR_ASSERT(job_handshake_held, job_valid_i && !job_ready_o |=> job_valid_i)
-  `SGR_COVER(read_yields_to_write, in_active_q && read_blocked)
+  `SGR_ASSERT(read_never_meets_write,
+              rd_en_o && wr_en_o && rd_buf_o == wr_buf_o |-> rd_bank_o != wr_bank_o)
 
 endmodule

@@ -626,7 +626,6 @@ module tb_doppler;
   longint unsigned ecc_corrected = 0;
   longint unsigned ecc_uncorrectable = 0;
   longint unsigned ecc_injected = 0;
-  longint unsigned bank_yields = 0;
   longint unsigned first_read_cycle = 0;
   longint unsigned first_write_cycle = 0;
 
@@ -636,7 +635,6 @@ module tb_doppler;
       ecc_uncorrectable += ecc_event.uncorrectable;
       ecc_injected += ecc_event.injected;
       if (ecc_double_first && ecc_event.injected) ecc_inject.armed <= 1'b0;
-      if (u_dut.u_compute.in_active_q && u_dut.u_compute.read_blocked) bank_yields++;
       if (u_dut.cmp_rd_en && first_read_cycle == 0) first_read_cycle = cycle;
       if (u_dut.cmp_wr_en && first_write_cycle == 0) first_write_cycle = cycle;
     end
@@ -645,7 +643,6 @@ module tb_doppler;
   task automatic check_ecc();
     $display("plane buffer ECC: %0d injections, %0d corrected reads, %0d uncorrectable reads",
              ecc_injected, ecc_corrected, ecc_uncorrectable);
-    $display("compute reads that yielded to a result write in the same bank: %0d", bank_yields);
     $display("first compute write %0d cycles after the first compute read",
              first_write_cycle - first_read_cycle);
     if (ecc_single_all && (ecc_corrected == 0 || ecc_uncorrectable != 0)) begin
