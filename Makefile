@@ -15,7 +15,7 @@ SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
-.PHONY: all ci lint test elab formal mutants mutants-ci model release synth floorplan pnr format clean
+.PHONY: all ci lint test elab formal mutants mutants-ci model release synth floorplan pnr macros format clean
 
 all: ci
 
@@ -54,6 +54,12 @@ synth:
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 		RUN_LOG_NAME_STEM=synth_timing
+
+# RAM macros of the flattened block per kind, as the flow will see them
+macros:
+	TMPDIR=/tmp SGR_TOP=$(SGR_TOP) SGR_BUILD=$(SGR_BUILD) \
+		yosys -q -l build/macros_$(SGR_TOP)_$(SGR_BUILD).log -c syn/macro_count.tcl
+	cat build/macros/$(SGR_TOP)_$(SGR_BUILD).txt
 
 UNITS ?= sgr_det_list sgr_repair sgr_cfar sgr_pcloud sgr_mem_port sgr_cube_writer sgr_ingress sgr_ctrl sgr_range_fft sgr_angle sgr_doppler
 
