@@ -15,7 +15,7 @@ SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
-.PHONY: all ci lint test elab formal mutants mutants-ci model release synth floorplan pnr macros format clean
+.PHONY: all ci lint test elab formal mutants mutants-ci model release synth floorplan pnr format clean
 
 all: ci
 
@@ -55,6 +55,8 @@ synth:
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 		RUN_LOG_NAME_STEM=synth_timing
 
+.PHONY: macros macro_place
+
 # RAM macros of the flattened block per kind, as the flow will see them
 macros:
 	TMPDIR=/tmp SGR_TOP=$(SGR_TOP) SGR_BUILD=$(SGR_BUILD) \
@@ -73,7 +75,16 @@ pnr:
 	mkdir -p $(SYN_WORK)
 	for top in $(PNR_TOPS); do \
 		TMPDIR=/tmp $(SYN_FLOW) SGR_TOP=$$top finish || exit 1; \
+		TMPDIR=/tmp $(SYN_FLOW) SGR_TOP=$$top run RUN_SCRIPT=$(CURDIR)/syn/route_timing.tcl \
+			RUN_LOG_NAME_STEM=route_timing || exit 1; \
 	done
+	python3 syn/unit_summary.py --pnr $(PNR_TOPS)
+
+# Floorplan and macro placement only, from the netlist that make synth left.
+# The do- steps skip the flow's dependency check, so a netlist copied in from
+# another work folder is not synthesized again.
+macro_place:
+	TMPDIR=/tmp $(SYN_FLOW) SGR_MACRO_PLACE=1 do-2_1_floorplan do-2_2_floorplan_macro
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) rtl/*.sv

@@ -35,3 +35,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# WHOLE-BLOCK MACRO PLACEMENT
+# SGR_MACRO_PLACE=1 sets up the floorplan and macro placement of the whole
+# block (make macro_place). Timing repair and the stage reports are skipped,
+# because on the unplaced 900,000-cell netlist they take hours and do not
+# change where the macros go.
+SGR_MACRO_PLACE ?= 0
+MACRO_PLACE_UTILIZATION ?= 40
+ifeq ($(SGR_MACRO_PLACE),1)
+export CORE_UTILIZATION = $(MACRO_PLACE_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export REMOVE_ABC_BUFFERS = 1
+export SKIP_REPORT_METRICS = 1
+endif

@@ -81,8 +81,47 @@ def print_section(label, lines):
         print(f"    {summary['logic']}")
 
 
+def elapsed_seconds(log_dir):
+    total = 0.0
+    for log in sorted(log_dir.glob("*.log")):
+        for match in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text()):
+            total += int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+    return total
+
+
+def pnr_summary(top, build):
+    base = f"asap7/{top}_{build}/base"
+    work = ROOT / "build" / "syn"
+    log_dir = work / "logs" / base
+    print(f"## {top}")
+    report_json = log_dir / "6_report.json"
+    timing_log = log_dir / "route_timing.log"
+    if not report_json.exists() or not timing_log.exists():
+        print("no finished layout")
+        return False
+    metrics = json.loads(report_json.read_text())
+    route_json = log_dir / "5_2_route.json"
+    route = json.loads(route_json.read_text()) if route_json.exists() else {}
+    cells, area, macros, _ = synth_stats(work / "reports" / base / "synth_stat.txt")
+    print(f"synthesis cells {cells}  macros {sum(macros.values())}  "
+          f"final instances {metrics.get('finish__design__instance__count__stdcell')}")
+    print(f"area stdcell {metrics.get('finish__design__instance__area__stdcell')} um2  "
+          f"macro {metrics.get('finish__design__instance__area__macros')} um2  "
+          f"utilization {metrics.get('finish__design__instance__utilization')}")
+    print(f"router DRC violations {route.get('detailedroute__route__drc_errors', 'not reported')}")
+    print(f"runtime {elapsed_seconds(log_dir) / 60:.1f} min (sum of stage logs)")
+    text = timing_log.read_text()
+    for line in text.splitlines():
+        if re.match(r"(die|core|parasitics) ", line) or re.match(r"(WC|BC) ", line):
+            print(line)
+    return True
+
+
 def main():
     build = "default"
+    if sys.argv[1:2] == ["--pnr"]:
+        finished = [pnr_summary(top, build) for top in sys.argv[2:]]
+        sys.exit(0 if all(finished) else 1)
     units = sys.argv[1:]
     for unit in units:
         work = ROOT / "build" / f"syn_{unit.removeprefix('sgr_')}"
