@@ -85,6 +85,7 @@ pnr:
 # another work folder is not synthesized again.
 macro_place:
 	TMPDIR=/tmp $(SYN_FLOW) SGR_MACRO_PLACE=1 do-2_1_floorplan do-2_2_floorplan_macro
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/macro_report.tcl RUN_LOG_NAME_STEM=macro_report
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) rtl/*.sv

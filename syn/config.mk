@@ -38,14 +38,18 @@ export PLACE_DENSITY ?= 0.60
 
 # WHOLE-BLOCK MACRO PLACEMENT
 # SGR_MACRO_PLACE=1 sets up the floorplan and macro placement of the whole
-# block (make macro_place). Timing repair and the stage reports are skipped,
-# because on the unplaced 900,000-cell netlist they take hours and do not
-# change where the macros go.
+# block (make macro_place). Timing repair and the stage reports are skipped
+# because they do not change where the macros go, and on an unplaced netlist
+# of 900,000 cells they are slow.
+# The core is sized from the macros, about 0.75 mm2 with their halos, plus
+# about 0.2 mm2 of standard cells at the placement density.
 SGR_MACRO_PLACE ?= 0
-MACRO_PLACE_UTILIZATION ?= 40
+MACRO_PLACE_DIE_AREA ?= 0 0 1210 1210
+MACRO_PLACE_CORE_AREA ?= 5 5 1205 1205
 ifeq ($(SGR_MACRO_PLACE),1)
-export CORE_UTILIZATION = $(MACRO_PLACE_UTILIZATION)
-export CORE_ASPECT_RATIO = 1
+export CORE_UTILIZATION =
+export DIE_AREA = $(MACRO_PLACE_DIE_AREA)
+export CORE_AREA = $(MACRO_PLACE_CORE_AREA)
 export REMOVE_ABC_BUFFERS = 1
 export SKIP_REPORT_METRICS = 1
 endif
