@@ -82,8 +82,22 @@ pnr:
 
 # Floorplan and macro placement only, from the netlist that make synth left.
 # The do- steps skip the flow's dependency check, so a netlist copied in from
-# another work folder is not synthesized again.
+# another work folder is not synthesized again. MACRO_PLACE_NETLIST=macros
+# takes the macro-only netlist of make macros instead, in its own folder.
+MACRO_PLACE_NETLIST ?= synth
+MACRO_PLACE_RESULTS = $(SYN_WORK)/results/asap7/$(SGR_TOP)_$(SGR_BUILD)/base
+ifeq ($(MACRO_PLACE_NETLIST),macros)
+macro_place: SYN_WORK := build/syn_macros
+macro_place: macros
+endif
+
 macro_place:
+ifeq ($(MACRO_PLACE_NETLIST),macros)
+	mkdir -p $(MACRO_PLACE_RESULTS)
+	cp build/macros/$(SGR_TOP)_$(SGR_BUILD).v $(MACRO_PLACE_RESULTS)/1_2_yosys.v
+	cp syn/constraint.sdc $(MACRO_PLACE_RESULTS)/1_2_yosys.sdc
+	TMPDIR=/tmp $(SYN_FLOW) do-1_synth
+endif
 	TMPDIR=/tmp $(SYN_FLOW) SGR_MACRO_PLACE=1 do-2_1_floorplan do-2_2_floorplan_macro
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/macro_report.tcl RUN_LOG_NAME_STEM=macro_report
 

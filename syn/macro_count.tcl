@@ -33,3 +33,12 @@ foreach lib $libs {
 puts $report [format "%-20s %5d" total $total]
 close $report
 file delete $out.select
+
+# MACRO-ONLY NETLIST
+# Every other cell, memory and process is removed. What is left, the macros
+# and the nets between them, lets a floorplan be tried before synthesis.
+yosys setattr -set keep 1 t:fake*
+yosys delete c:* t:fake* %d
+yosys delete m:* p:*
+yosys opt_clean
+yosys write_verilog -noattr $out.v
