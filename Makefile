@@ -58,6 +58,14 @@ synth:
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 		RUN_LOG_NAME_STEM=synth_timing
 
+.PHONY: macros macro_place
+
+# RAM macros of the flattened block per kind, as the flow will see them
+macros:
+	TMPDIR=/tmp SGR_TOP=$(SGR_TOP) SGR_BUILD=$(SGR_BUILD) \
+		yosys -q -l build/macros_$(SGR_TOP)_$(SGR_BUILD).log -c syn/macro_count.tcl
+	cat build/macros/$(SGR_TOP)_$(SGR_BUILD).txt
+
 UNITS ?= sgr_det_list sgr_repair sgr_cfar sgr_pcloud sgr_mem_port sgr_cube_writer sgr_ingress sgr_ctrl sgr_range_fft sgr_angle sgr_doppler
 
 floorplan:
@@ -70,7 +78,31 @@ pnr:
 	mkdir -p $(SYN_WORK)
 	for top in $(PNR_TOPS); do \
 		TMPDIR=/tmp $(SYN_FLOW) SGR_TOP=$$top finish || exit 1; \
+		TMPDIR=/tmp $(SYN_FLOW) SGR_TOP=$$top run RUN_SCRIPT=$(CURDIR)/syn/route_timing.tcl \
+			RUN_LOG_NAME_STEM=route_timing || exit 1; \
 	done
+	python3 syn/unit_summary.py --pnr $(PNR_TOPS)
+
+# Floorplan and macro placement only, from the netlist that make synth left.
+# The do- steps skip the flow's dependency check, so a netlist copied in from
+# another work folder is not synthesized again. MACRO_PLACE_NETLIST=macros
+# takes the macro-only netlist of make macros instead, in its own folder.
+MACRO_PLACE_NETLIST ?= synth
+MACRO_PLACE_RESULTS = $(SYN_WORK)/results/asap7/$(SGR_TOP)_$(SGR_BUILD)/base
+ifeq ($(MACRO_PLACE_NETLIST),macros)
+macro_place: SYN_WORK := build/syn_macros
+macro_place: macros
+endif
+
+macro_place:
+ifeq ($(MACRO_PLACE_NETLIST),macros)
+	mkdir -p $(MACRO_PLACE_RESULTS)
+	cp build/macros/$(SGR_TOP)_$(SGR_BUILD).v $(MACRO_PLACE_RESULTS)/1_2_yosys.v
+	cp syn/constraint.sdc $(MACRO_PLACE_RESULTS)/1_2_yosys.sdc
+	TMPDIR=/tmp $(SYN_FLOW) do-1_synth
+endif
+	TMPDIR=/tmp $(SYN_FLOW) SGR_MACRO_PLACE=1 do-2_1_floorplan do-2_2_floorplan_macro
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/macro_report.tcl RUN_LOG_NAME_STEM=macro_report
 
 format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) rtl/*.sv
