@@ -290,7 +290,8 @@ def check_accuracy(frame, tables, build, observed, out):
     reference = float_chain(frame.re, frame.im, frame.profile, tables, build)
     figures = accuracy(RtlCube(observed, frame.profile, build), reference)
     print(f"figure frame {frame.number} RTL {figures.report()}")
-    if figures.cube_error_db > ACCURACY_LIMIT_DB:
+    # A nan figure fails too.
+    if not figures.cube_error_db <= ACCURACY_LIMIT_DB:
         out(f"accuracy {figures.cube_error_db:.1f} dB, limit {ACCURACY_LIMIT_DB:.0f} dB")
         return 1
     return 0

@@ -78,8 +78,12 @@ class Accuracy:
         return self.cube_error_db <= limit_db
 
     def report(self):
-        return (f"range-Doppler rms error {self.cube_error_db:.1f} dB (cube), {self.map_error_db:.1f} dB (magnitude map),"
-                f" range cube {self.range_error_db:.1f} dB, strongest cell {self.peak_cell}")
+        # The RTL's range cube is overwritten in place by the Doppler pass, so
+        # only the model's own chain has one to compare.
+        range_text = "not kept" if np.isnan(self.range_error_db) else f"{self.range_error_db:.1f} dB"
+        map_text = "not kept" if np.isnan(self.map_error_db) else f"{self.map_error_db:.1f} dB"
+        return (f"range-Doppler rms error {self.cube_error_db:.1f} dB (cube), {map_text} (magnitude map),"
+                f" range cube {range_text}, strongest cell {self.peak_cell}")
 
 
 def _db(ratio):
