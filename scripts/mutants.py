@@ -12,8 +12,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-# Survivors that are waived (at most two, each equivalent with its reason) or still open (listed
-# in the known issues until a test kills them), one "id kind reason" line each
+# Survivors that are waived (at most two, each equivalent with its reason), proved equivalent
+# ("id proved proof-file reason", not counted as a waiver) or still open (listed in the known
+# issues until a test kills them), one "id kind reason" line each
 SURVIVORS = ROOT / "dv/mutants/survivors.txt"
 MAX_WAIVED = 2
 WORK = ROOT / "build/mutants"
@@ -267,8 +268,10 @@ def read_survivors():
             if not text.strip() or text.startswith("#"):
                 continue
             number, kind, reason = text.split(None, 2)
-            if kind not in ("waived", "open"):
+            if kind not in ("waived", "proved", "open"):
                 raise SystemExit(f"mutants: {SURVIVORS.name}: unknown kind {kind}")
+            if kind == "proved" and not (ROOT / reason.split()[0]).is_file():
+                raise SystemExit(f"mutants: {SURVIVORS.name}: row {number} proof {reason.split()[0]} not found")
             listed[number] = (kind, reason)
     waived = sum(1 for kind, _ in listed.values() if kind == "waived")
     if waived > MAX_WAIVED:
