@@ -30,7 +30,7 @@ Verification gaps
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - Tests not written: a change from ``N = 1024`` to ``N = 256`` between frames (too slow, covered with 128 to 256), a commit racing a frame start at the top level (covered in the control unit test), and more than 4,096 detections in the default build in CI (``make release`` runs one such frame, CI uses the ``list64`` build).
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
-- Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. Two are waived as equivalent with their reasons in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero, and a read past the end of a 40-bit base). The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal``. That proof assumes that both copies start from the same state in the registers that have no reset.
+- Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. Two are waived as equivalent with their reasons in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero, and a read past the end of a 40-bit base). The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
 - The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
