@@ -80,7 +80,7 @@ Only figures that a make target measured are listed.
 | two targets 60 dB apart, N = 128, RTL | both detected | both detected, SNR 30.7 dB and 33.3 dB | `make test` (dv/top/two_targets_60db.f) |
 | Doppler cube against the clean float64 chain with interfering chirps, reference model | closer with repair on | -58.8 dB on, -45.0 dB off | `make test` (dv/top/interference_repair.f) |
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
-| core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | not met: CFAR -1,218 ps, Doppler -3,870 ps, cube writer -5,735 ps, detection list -137.5 ps, six units positive; this run predates the new CFAR, Doppler and front-end RTL | `make synth` |
+| core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | not met: -29,146 ps worst (angle engine, an unbuffered write-mask net), 3,148 failing endpoints; 977,837 cells, 719,189 um2, 336 macros, on the RTL before the one-port detection list and delay lines; the per-unit report was cut short | `make synth` |
 | core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | CFAR +786 ps, repair +712 ps, ingress +611 ps, cube writer +690 ps, detection list +962.7 ps, memory port +657 ps, range FFT +984 ps (before its one-port delay lines), angle +332 ps; Doppler parts: compute +1,017 ps, fill +1,152 ps, plane buffers +988 ps, writer +902 ps, power +545 ps after buffering (-3,373 ps before, an unbuffered write-mask net); the Doppler engine as one block did not finish | `make floorplan` |
 | CI on a two-core machine | about 30 minutes | not met: 51 minutes on four cores, 9,941 CPU seconds, so at least about 83 minutes on two | `.ci/run` under `taskset -c 2-5`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 268; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
