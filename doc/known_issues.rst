@@ -11,7 +11,7 @@ Features not built
 Targets missed or not measured
 ------------------------------
 
-- The 360 MHz clock is not met by the whole block. The first synthesis run (``make synth``, data pins only before placement): CFAR -1,218 ps (Doppler power row index into the CFAR row input), Doppler -3,870 ps (write-back counter to the plane buffer read address), cube writer -5,735 ps (range FFT output FIFO pointer to the tile RAM data), detection list -137.5 ps (unbuffered fanout, +1,913 ps after buffering in ``make floorplan``). That run took 1 h 55 min and predates the new CFAR, the banked Doppler plane buffers, the ECC in the front end, the RAM wrapper change and the range FFT output register. A second whole-block run on newer RTL (before the one-port detection list and delay lines) gave 977,837 cells, 719,189 um2 and 336 macros. Its timing report stopped after the first unit when the machine ran out of disk, so it names only the worst path of the block: -29,146 ps in the angle engine, from a FIFO read pointer to the write-mask pins of a transpose macro (one pointer bit drives every mask pin of a packed 1R1W macro, unbuffered before placement), with 3,148 failing endpoints in all and hold -2.0 ps on 736 endpoints. The other units have no whole-block figure on this RTL. Per unit, every unit meets 360 MHz in ``make floorplan``, the Doppler engine only as its five parts (the power unit after buffering). The Doppler engine as one block did not finish, because ABC ran past 60 minutes on its compute part alone.
+- The 360 MHz clock is not met by the whole block. The first synthesis run (``make synth``, data pins only before placement) showed CFAR -1,218 ps (Doppler power row index into the CFAR row input), Doppler -3,870 ps (write-back counter to the plane buffer read address), cube writer -5,735 ps (range FFT output FIFO pointer to the tile RAM data), detection list -137.5 ps (unbuffered fanout, +1,913 ps after buffering in ``make floorplan``). That run took 1 h 55 min and predates the new CFAR, the banked Doppler plane buffers, the ECC in the front end, the RAM wrapper change and the range FFT output register. A second whole-block run on newer RTL (before the one-port detection list and delay lines) gave 977,837 cells, 719,189 um2 and 336 macros. Its timing report stopped after the first unit when the machine ran out of disk, so it names only the worst path of the block: -29,146 ps in the angle engine, from a FIFO read pointer to the write-mask pins of a transpose macro (one pointer bit drives every mask pin of a packed 1R1W macro, unbuffered before placement), with 3,148 failing endpoints in all and hold -2.0 ps on 736 endpoints. The other units have no whole-block figure on this RTL. Per unit, every unit meets 360 MHz in ``make floorplan``, the Doppler engine only as its five parts (the power unit after buffering). The Doppler engine as one block did not finish, because ABC ran past 60 minutes on its compute part alone.
 - Hold at the fast corner is -2.0 ps on 736 endpoints in the synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run.
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, control, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control at about 85,000 cells is larger than its function suggests and has not been looked into.
 - The default build maps to 268 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
