@@ -255,13 +255,6 @@ def run_one(row):
     target.write_text("\n".join(lines))
     env = dict(os.environ, RTL_ROOT=str((tree / "rtl").relative_to(ROOT)),
                BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1")
-    # With ccache, a mutant model compiles again only the code that its one
-    # changed line touches, and takes the rest from its unit's model.
-    if shutil.which("ccache"):
-        env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
-        env.update(OBJCACHE="ccache", CCACHE_BASEDIR=str(ROOT), CCACHE_NOHASHDIR="1",
-                   CCACHE_DEPEND="1",
-                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     result = subprocess.run(["scripts/run_test.sh", row["test"]], cwd=ROOT, env=env,
                             capture_output=True, text=True)
     (tree / "run.log").write_text(result.stdout + result.stderr)

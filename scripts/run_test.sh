@@ -48,6 +48,17 @@ flatten() {
 [[ -f $build_list ]] || fail "no build list $build_list" 2
 sources=$(flatten <"$build_list")
 
+# COMPILER CACHE
+# Where ccache is installed, model builds go through it. The Verilator runtime
+# is then compiled once per run instead of once per model. Depend mode takes
+# the included files from the compiler's -MMD output, which saves the extra
+# preprocessor pass on a miss.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache} CCACHE_BASEDIR=$ROOT
+  export CCACHE_NOHASHDIR=1 CCACHE_DEPEND=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
 # COMPILE
 # Tests with the same sources, build list and RTL tree share one model. The
 # lock keeps two of them from building it at the same time.

@@ -62,17 +62,6 @@ ordered=$(
 )
 mapfile -t tests <<<"$ordered"
 
-# COMPILER CACHE
-# Where ccache is installed, model builds go through it. The Verilator runtime
-# is then compiled once per run instead of once per model. Depend mode takes
-# the included files from the compiler's -MMD output, which saves the extra
-# preprocessor pass on a miss.
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache} CCACHE_BASEDIR=$ROOT
-  export CCACHE_NOHASHDIR=1 CCACHE_DEPEND=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-fi
-
 # RUN
 # One test per core, and builds share the cores. Each test's wall, user and
 # system seconds go next to its log.
