@@ -173,12 +173,19 @@ class Run:
 
     def _split_registers(self):
         # Tables survive a reset and registers do not, so each segment starts from the tables alone.
+        # A "# tables <segment> <request>" line keeps the tables as they are for that frame request,
+        # for a test that writes a bank again after its frame has finished.
         segments = []
         words = {}
+        self.table_words = defaultdict(dict)  # segment: {request: table words}
         for line in (self.folder / "registers.txt").read_text().splitlines():
             if line.startswith("# reset"):
                 segments.append(dict(words))
                 words = {k: v for k, v in words.items() if k >= 0x4000}
+                continue
+            if line.startswith("# tables"):
+                _, _, segment, request = line.split()
+                self.table_words[int(segment)][int(request)] = {k: v for k, v in words.items() if k >= 0x4000}
                 continue
             offset, value = line.split()
             words[int(offset, 16)] = int(value, 16)
@@ -203,8 +210,11 @@ class Run:
         return segments
 
 
-def sequencer_for(profile, refused, profiles):
-    """Grants every request the testbench did not mark as refused, with its committed profile."""
+def sequencer_for(profile, refused, profiles, requests=None):
+    """Grants every request the testbench did not mark as refused, with its committed profile.
+
+    The request of each granted frame number goes into requests when it is given.
+    """
     state = {"number": 0}
 
     def sequencer(request):
@@ -213,6 +223,8 @@ def sequencer_for(profile, refused, profiles):
             return False, None, chosen
         number = state["number"]
         state["number"] = (number + 1) & 0xFFFF
+        if requests is not None:
+            requests[number] = request
         return True, number, chosen
 
     return sequencer
@@ -491,7 +503,10 @@ def check_segment(run, segment, report):
     cube_bases = [words.get(0x050, 0) | words.get(0x054, 0) << 32, words.get(0x058, 0) | words.get(0x05C, 0) << 32]
     region = words.get(0x060, 0)
 
-    sequencer = sequencer_for(profile, run.refused[segment], run.profiles[segment])
+    request_of = {}
+    sequencer = sequencer_for(profile, run.refused[segment], run.profiles[segment], request_of)
+    tables_at = {request: Tables.from_registers(table_words, build)
+                 for request, table_words in run.table_words[segment].items()}
     framed = frame_ingress(run.beats[segment], build, sequencer)
     granted = [f for f in framed.frames if f.granted]
     complete = framed.complete()
@@ -533,9 +548,10 @@ def check_segment(run, segment, report):
         if frame.status != "complete":
             continue
         number = frame.number
+        frame_tables = tables_at.get(request_of.get(number), tables)
         slot = runs[run_of[number]][0] if run_of.get(number) is not None else run.done[segment].get(number, 0)
         extra = stages.error_mask("ecc_double") if number in run.ecc_double[segment] else 0
-        result = run_frame(frame.re, frame.im, frame.profile, tables, build, number, frame.errors, extra,
+        result = run_frame(frame.re, frame.im, frame.profile, frame_tables, build, number, frame.errors, extra,
                            frame.adc_sat, slot=slot, repair_state=state)
         if number in run.done[segment] and run.done[segment][number] != slot:
             report(f"segment {segment} frame {number}: cube written to slot {slot}, testbench saw slot "
@@ -598,9 +614,9 @@ def check_segment(run, segment, report):
                         "power_bytes": bytes(read_dump(power))}
             count += compare.compare_frame(result, observed, LIMIT, lines)
             if run.accuracy:
-                count += check_accuracy(frame, tables, build, observed, out)
+                count += check_accuracy(frame, frame_tables, build, observed, out)
             if run.repair_scene:
-                count += check_repair_figure(frame, tables, build, observed, run.repair_scene, result, out)
+                count += check_repair_figure(frame, frame_tables, build, observed, run.repair_scene, result, out)
         else:
             out("frame never reported done")
             count += 1
@@ -617,7 +633,7 @@ def check_segment(run, segment, report):
             if run.snr:
                 report_snr(number, run.detect, records, frame.profile.loops)
             if run.tdm_cell:
-                count += check_tdm_angle(frame, tables, build, result, records, run.tdm_cell, out)
+                count += check_tdm_angle(frame, frame_tables, build, result, records, run.tdm_cell, out)
         else:
             out("no header in the ring")
             count += 1

@@ -1414,6 +1414,7 @@ module tb_top;
 
   // FEATURE TESTS
 `include "dv/top/tb_top_features.svh"
+`include "dv/top/tb_top_profile.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1468,6 +1469,7 @@ module tb_top;
       "slow_doppler_b": run_slow_doppler_b();
       "ring_overflow": run_ring_overflow();
       "profile_change": run_profile_change();
+      "profile_overlap": run_profile_overlap();
       "continuous": run_continuous();
       "slot_wait": run_slot_wait();
       default: run_feature_scenario(scenario);
