@@ -252,7 +252,16 @@ module sgr_axi_mem_model
   endfunction
 
   // Hold this while the master alone is in reset, so its dropped valids are not protocol errors.
+  // The master may be reset alone only with nothing outstanding, because after its reset it
+  // cannot tell a response still owed from one to a new request. Under traffic the slave must be
+  // reset with it.
   function automatic void set_master_reset(bit asserted);
+    if (asserted && rst_ni &&
+        (aw_queue.size() + w_queue.size() + b_queue.size() + r_queue.size() != 0)) begin
+      protocol_error($sformatf(
+                     "master reset alone with %0d AW, %0d W beats, %0d B and %0d reads outstanding",
+                     aw_queue.size(), w_queue.size(), b_queue.size(), r_queue.size()));
+    end
     master_reset = asserted;
   endfunction
 

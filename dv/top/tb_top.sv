@@ -1414,6 +1414,7 @@ module tb_top;
 
   // FEATURE TESTS
 `include "dv/top/tb_top_features.svh"
+`include "dv/top/tb_top_reset.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1459,6 +1460,7 @@ module tb_top;
       "e2e": run_e2e();
       "reset_all": run_reset_all();
       "reset_block": run_reset_block();
+      "reset_traffic": run_reset_traffic();
       "abort": run_abort();
       "skew_inside": run_skew(1'b0);
       "skew_outside": run_skew(1'b1);
