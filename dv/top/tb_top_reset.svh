@@ -15,15 +15,18 @@
 
   // SNAPSHOT READS
   // Doppler plane fills are 16-beat bursts on 512-byte steps, so any other cube read is a snapshot
-  // of the angle engine. A snapshot of 768 bytes always has one such burst.
+  // of the angle engine. A snapshot of 768 bytes always has one such burst. The reset waits for
+  // three snapshot beats in a row, so that the engine is still taking snapshot data when it falls,
+  // whatever the delay through the memory port.
   bit          snapshot_tag      [NUM_AXI_IDS];
   addr_t       snapshot_addr     [NUM_AXI_IDS];
   int unsigned snapshot_left     [NUM_AXI_IDS];
   int unsigned snapshot_length   [NUM_AXI_IDS];
   int unsigned reads_open = 0;  // read bursts whose last beat has not returned
-  bit          snapshot_cells    [int];  // detections with snapshot data seen, by range * 256 + bin
-  int          snapshot_cell = -1;  // detection whose first beat armed the reset
-  int unsigned snapshot_target = 2;  // detection whose first snapshot beat arms the reset
+  int unsigned snapshot_order    [int];  // detections in the order of their first snapshot beat
+  int          snapshot_cell = -1;  // range * 256 + Doppler bin of the detection at the reset
+  int unsigned snapshot_target = 2;  // first detection in that order that the reset may meet
+  int unsigned snapshot_run = 0;  // rising edges in a row with a snapshot beat
   bit          snapshot_armed = 1'b0;
   bit          snapshot_hit = 1'b0;
   int unsigned snapshot_hit_tag = 0;
@@ -54,17 +57,18 @@
         snapshot_length[arid] = int'(arlen) + 1;
         reads_open++;
       end
+      snapshot_run = (rvalid && rready && snapshot_tag[rid]) ? snapshot_run + 1 : 0;
       if (rvalid && rready) begin
         if (snapshot_tag[rid]) begin
           automatic int detection = snapshot_cell_of(snapshot_addr[rid]);
-          automatic bit first_beat = snapshot_left[rid] == snapshot_length[rid];
-          if (first_beat && !snapshot_cells.exists(detection)) begin
-            snapshot_cells[detection] = 1'b1;
-            if (snapshot_armed && !snapshot_hit && snapshot_cells.num() == snapshot_target) begin
-              snapshot_hit = 1'b1;
-              snapshot_hit_tag = int'(rid);
-              snapshot_cell = detection;
-            end
+          if (!snapshot_order.exists(detection)) begin
+            snapshot_order[detection] = snapshot_order.num() + 1;
+          end
+          if (snapshot_armed && !snapshot_hit && snapshot_order[detection] >= snapshot_target &&
+              snapshot_run >= 3) begin
+            snapshot_hit = 1'b1;
+            snapshot_hit_tag = int'(rid);
+            snapshot_cell = detection;
           end
           snapshot_left[rid]--;
         end
@@ -137,22 +141,24 @@
           end
         end
       end
+      if (bvalid && bready && bid == AXI_ID_W'(WR_PCLOUD) && ring_bursts.size() > 0) begin
+        void'(ring_bursts.pop_front());
+      end
       if (wvalid && wready && write_order.size() > 0) begin
         if (write_order[0] == AXI_ID_W'(WR_PCLOUD)) begin
           foreach (ring_bursts[k]) begin
             if (ring_bursts[k].sent < ring_bursts[k].beats) begin
               ring_bursts[k].sent++;
+              if (ring_armed && ring_bursts[k].sent >= 2 && ring_bursts[k].sent < ring_bursts[k].beats &&
+                  ring_count(1'b1, 1'b1) > 0) begin
+                ring_hit = 1'b1;
+              end
               break;
             end
           end
         end
         if (wlast) void'(write_order.pop_front());
       end
-      if (bvalid && bready && bid == AXI_ID_W'(WR_PCLOUD) && ring_bursts.size() > 0) begin
-        void'(ring_bursts.pop_front());
-      end
-
-      if (ring_armed && ring_count(1'b1, 1'b1) > 0 && ring_count(1'b0, 1'b0) > 0) ring_hit = 1'b1;
     end
   end
 
@@ -268,10 +274,10 @@
 
   // RESET UNDER TRAFFIC
   // Three resets, each followed by a good frame. The first meets a table read in its access phase
-  // after the read's wait state, with no frame in flight. The second comes while the angle engine
-  // gathers the snapshot of the second detection of a frame, and meets a read of ID in its setup
+  // after the read's wait state, with no frame in flight. The second comes while snapshot data of
+  // the second or a later detection of a frame stream in, and meets a read of ID in its setup
   // cycle. The third comes while the point-cloud writer has a ring burst waiting for its B response
-  // and another still to send W beats. The AXI slave path is reset with
+  // and is sending the W beats of the next. The AXI slave path is reset with
   // the block each time, because the block may only be reset under AXI traffic together with it,
   // and the memory keeps its contents.
   task automatic run_reset_traffic();
@@ -298,7 +304,7 @@
     send_frame(1);
     wait_frames(1, 1_500_000);
     hold_handler();
-    snapshot_cells.delete();
+    snapshot_order.delete();
     snapshot_armed = 1'b1;
     limit = cycle + 1_000_000;
     wait (snapshot_hit || cycle >= limit);
@@ -311,11 +317,14 @@
     if (reset_snapshot_beats == 0) reset_point_missed("snapshot data all returned at the reset");
     if (!(reset_psel && !reset_penable)) reset_point_missed("ID read not in its setup cycle");
     note_reset_point("angle", $sformatf(
-                     "detection %0d at range %0d Doppler %0d, first beat of ARID %0d at %h, %0d %s, %s",
-                     snapshot_target, snapshot_cell / 256, snapshot_cell % 256, snapshot_hit_tag,
-                     snapshot_addr[snapshot_hit_tag], reset_snapshot_beats,
-                     "snapshot beats still to return", $sformatf(
-                     "%0d read bursts open, ID read in its setup cycle", reset_reads_open)));
+                     "detection %0d at range %0d Doppler %0d, beat %0d of %0d of ARID %0d at %h, %s",
+                     snapshot_order[snapshot_cell], snapshot_cell / 256, snapshot_cell % 256,
+                     snapshot_length[snapshot_hit_tag] - snapshot_left[snapshot_hit_tag],
+                     snapshot_length[snapshot_hit_tag], snapshot_hit_tag,
+                     snapshot_addr[snapshot_hit_tag], $sformatf(
+                     "%0d snapshot beats of %0d detections still to return, %0d read bursts open, %s",
+                     reset_snapshot_beats, snapshot_order.num(), reset_reads_open,
+                     "ID read in its setup cycle")));
     leave_reset_pending("ID read", ID_VALUE, 1);
     restart_block();
 
