@@ -308,7 +308,7 @@
     snapshot_armed = 1'b1;
     limit = cycle + 1_000_000;
     wait (snapshot_hit || cycle >= limit);
-    if (!snapshot_hit) reset_point_missed("no snapshot read of a second detection");
+    if (!snapshot_hit) reset_point_missed("no three snapshot beats in a row from the second detection on");
     fork
       pending_read(REG_ID);
     join_none
