@@ -1415,6 +1415,7 @@ module tb_top;
   // FEATURE TESTS
 `include "dv/top/tb_top_features.svh"
 `include "dv/top/tb_top_profile.svh"
+`include "dv/top/tb_top_reset.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1460,6 +1461,7 @@ module tb_top;
       "e2e": run_e2e();
       "reset_all": run_reset_all();
       "reset_block": run_reset_block();
+      "reset_traffic": run_reset_traffic();
       "abort": run_abort();
       "skew_inside": run_skew(1'b0);
       "skew_outside": run_skew(1'b1);
