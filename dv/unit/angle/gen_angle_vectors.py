@@ -142,6 +142,7 @@ def main():
 
     stim = []
     expect = []
+    transforms = []
     memory = {}
     for slot, p in enumerate(profiles):
         stim.append(f"ctx {slot} {CUBE_BASE[slot]:x} {p.n_log2} {p.l_log2} {p.az_scale} {p.el_scale} "
@@ -187,6 +188,10 @@ def main():
         if detections:
             angles = stages.angle(np.array(snaps_re), np.array(snaps_im), cal_re[p.cal_bank], cal_im[p.cal_bank],
                                   chan_map[p.map_bank], p)
+            grid_re, grid_im, _ = stages.angle_grid(np.array(snaps_re), np.array(snaps_im), cal_re[p.cal_bank],
+                                                    cal_im[p.cal_bank], chan_map[p.map_bank])
+            _, _, _, clipped = stages.angle_spectrum(grid_re, grid_im, p.az_scale, p.el_scale)
+            transforms.extend(f"{p.az_scale} {p.el_scale} {int(c)}" for c in clipped)
         else:
             angles = []
         records = stages.records(detections, angles)
@@ -217,6 +222,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     (out / "angle_stim.txt").write_text("\n".join(stim) + "\n")
     (out / "angle_expect.txt").write_text("\n".join(expect) + "\n")
+    (out / "angle_fft_meta.txt").write_text("".join(line + "\n" for line in transforms))
     total = sum(1 for line in expect if line.startswith("rec"))
     print(f"{args.frames} frames, {total} records, {len(memory)} snapshot beats")
 

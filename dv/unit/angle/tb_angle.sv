@@ -445,6 +445,23 @@ module tb_angle;
     end
   end
 
+  // TRANSFORM SAMPLES FOR THE ENERGY CHECK
+  // The grid enters the azimuth lanes as row pairs and the spectrum leaves
+  // the elevation lanes as column pairs, read here by hierarchical name.
+  int fft_in_fd = 0;
+  int fft_out_fd = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && fft_in_fd != 0 && u_dut.u_azimuth.lane_accept) begin
+      $fdisplay(fft_in_fd, "%h %h", u_dut.u_azimuth.grid_rd_data_i[0],
+                u_dut.u_azimuth.grid_rd_data_i[1]);
+    end
+    if (rst_ni && fft_out_fd != 0 && u_dut.u_elevation.out_valid[0]) begin
+      $fdisplay(fft_out_fd, "%h %h", u_dut.u_elevation.out_data[0],
+                u_dut.u_elevation.out_data[1]);
+    end
+  end
+
   // RUN
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -472,6 +489,8 @@ module tb_angle;
     rd_resp_valid_i = 1'b0;
     rd_resp_i = '0;
     load_vectors();
+    fft_in_fd  = $fopen({vectors, "/angle_fft_in.txt"}, "w");
+    fft_out_fd = $fopen({vectors, "/angle_fft_out.txt"}, "w");
     $display("%0d tokens, %0d expected beats, %0d snapshot beats", tokens.size(), expected.size(),
              memory.size());
 
@@ -503,6 +522,8 @@ module tb_angle;
         records, detections_done, requests, held_entries);
     if (held_entries < min_held)
       fail($sformatf("only %0d entries waited on the watermark", held_entries));
+    $fclose(fft_in_fd);
+    $fclose(fft_out_fd);
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
