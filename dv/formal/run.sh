@@ -30,6 +30,8 @@ proofs=(
   "cube_writer cover 40"
   "doppler_fill prove unbounded(k=2)"
   "doppler_fill cover 16"
+  "doppler prove unbounded(k=1)"
+  "doppler cover 24"
 )
 
 mkdir -p "$out"

@@ -4,3 +4,4 @@
 dv/unit/doppler/tb_doppler.sv
 dv/formal/fv_doppler_fill_sva.sv
 dv/formal/fv_doppler_planes_sva.sv
+dv/formal/fv_doppler_once_sva.sv
