@@ -506,12 +506,48 @@ The k-induction closes on invariants that tie the two tile records to the input 
 Doppler plane fill
 ~~~~~~~~~~~~~~~~~~
 
-The fill unit of the Doppler engine (``sgr_doppler_fill``) is proved alone in the ``NUM_RX = 4`` build for planes of ``L`` from 32 to 256. For every plane job it requests each 16-beat burst of the plane exactly once and in order, at ``job_addr + 512 k`` with destination ``{buffer, 16 k}`` for burst ``k``, and takes no new job until the last burst of the current one is accepted. The proof picks a symbolic burst index, is unbounded (k-induction, k = 2) and takes 3 seconds, and a cover reaches a completed 12-burst plane at step 14. Jobs come from free inputs, so the plane addresses that the engine hands to the fill (``cube_base`` plus one plane per range bin) and the write-back path are not covered by a proof.
+The fill unit of the Doppler engine (``sgr_doppler_fill``) is proved alone in the ``NUM_RX = 4`` build for planes of ``L`` from 32 to 256. For every plane job it requests each 16-beat burst of the plane exactly once and in order, at ``job_addr + 512 k`` with destination ``{buffer, 16 k}`` for burst ``k``, and takes no new job until the last burst of the current one is accepted. The proof picks a symbolic burst index, is unbounded (k-induction, k = 2) and takes 3 seconds, and a cover reaches a completed 12-burst plane at step 14. Jobs come from free inputs here. The engine proof below covers the jobs that the engine hands to the fill.
+
+Doppler engine
+~~~~~~~~~~~~~~
+
+The engine (``sgr_doppler``) is proved with its own frame intake, fill allocation, buffer rotation and watermark, and the real fill unit, in the ``NUM_RX = 4`` build with ``L = 32`` and ``N`` of 128 or 256 per slot. The compute lanes, the power unit, the plane buffers and the writer are replaced by cut modules. They hold no plane data, and each finishes its work after a delay the solver picks:
+
+- The compute cut takes planes in order and returns them in the same order.
+- The writer cut takes one plane at a time, releases its buffer later and completes the plane later still, in order. Power rows complete at any time for a held slot, at most ``N`` per frame.
+
+Write-back is therefore seen where the engine hands a plane buffer to the writer, with the plane address from the buffer's descriptor. A slot is held by the engine from its frame handshake until the watermark of that slot reports ``N``. A cube address is picked as a symbolic slot and offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - property
+     - depth
+     - run time
+   * - prove
+     - Every read request lies in the cube of a held slot and is the next 512-byte burst of that cube, at ``cube_base + 512 k`` with ``k`` below ``N * 12``. Every plane handed to the writer lies in the cube of a held slot and is the next plane, at ``cube_base + P r`` with ``r`` below ``N``, after every read of that plane was requested. When the watermark of a held slot reports ``N``, all ``N * 12`` bursts have been read and all ``N`` planes handed over. The picked address is read at most once and handed to write-back at most once, never before its read, and exactly once each when its frame's watermark reports ``N``.
+     - unbounded (k-induction, k = 1)
+     - about 130 s
+   * - cover
+     - The picked address is read, and the first burst of the second plane is read.
+     - reached at steps 4 and 17 of 24
+     - 3 s
+
+The harness assumes:
+
+- A frame is offered only for a slot the engine does not hold, as the frame sequencer guarantees.
+- A held slot's context does not change, and the two cubes do not overlap or wrap the address space. Cube bases are 512-byte aligned.
+- Read responses come only for beats requested for that buffer and not yet returned, in any order.
+
+The induction closes on invariants that tie the frame position, the fill unit's address and remaining bursts, the descriptor of every buffer, the order of the buffers from the write-back pointer and the beat counts of the fill unit to the harness counts. They are checked as assertions. A planted fault that steps the plane address by one beat too many fails the proof.
+
+The writer's bursts are not in this proof. In simulation a checker bound into ``sgr_doppler`` follows the same counts at the ports and also checks that the write-back bursts of a slot are the next burst of its cube and never overtake its reads, and that a frame's watermark reaches ``N`` only after every burst was written.
 
 Simulation checks
 ~~~~~~~~~~~~~~~~~
 
-The same properties are written as concurrent assertions for Verilator in two bind files next to the harnesses, one for ``sgr_cube_writer`` and one for ``sgr_doppler_fill``. In simulation no location is symbolic, so the cube writer checker follows the next expected tile and bin of each slot instead. It checks that every accepted burst is the next one of its slot and lies inside the frame, that its address follows the formula above, and that ``front_done_o`` comes only after the last bin of the last tile and after every B response of the slot. Checks of a slot are suspended from its abort until ``abort_done_o``. A third checker, bound into ``sgr_doppler``, has no formal proof behind it. It checks that the engine fills the planes of a frame in order ``0`` to ``N - 1`` at ``cube_base + P r``, starts a new frame only after the last plane of the previous one, and writes every plane back in order at the address it was filled from. A unit test carries a checker when the bind file is listed after the testbench in its test file.
+The same properties are written as concurrent assertions for Verilator in two bind files next to the harnesses, one for ``sgr_cube_writer`` and one for ``sgr_doppler_fill``. In simulation no location is symbolic, so the cube writer checker follows the next expected tile and bin of each slot instead. It checks that every accepted burst is the next one of its slot and lies inside the frame, that its address follows the formula above, and that ``front_done_o`` comes only after the last bin of the last tile and after every B response of the slot. Checks of a slot are suspended from its abort until ``abort_done_o``. A third checker, bound into ``sgr_doppler``, checks that the engine fills the planes of a frame in order ``0`` to ``N - 1`` at ``cube_base + P r``, starts a new frame only after the last plane of the previous one, and writes every plane back in order at the address it was filled from. The Doppler engine checker and the memory-port order checker (``fv_doppler_once_sva``, ``fv_mem_port_order_sva``) state the engine and write-completion proofs for the real units. A unit test carries a checker when the bind file is listed after the testbench in its test file.
 
 Read after handover
 ~~~~~~~~~~~~~~~~~~~
@@ -520,11 +556,20 @@ A Doppler read of a slot must not start before every cube write of that slot has
 
 - The cube writer raises ``front_done_o`` for a slot only after every accepted burst of that slot has ``wr_done_i`` (cube writer, once task).
 - The memory port raises ``wr_done_o`` for a write client only after a B response with that client's ID that it has not yet reported (memory-port proof, bounded at depth 20).
+- The memory port raises the ``n``-th ``wr_done_o`` of a write client only after its ID has had as many B responses as the pieces of the client's first ``n`` requests. B responses of one ID return in AW order, so the ``n``-th completion belongs to the ``n``-th request (memory-port order task, bounded at depth 14).
 - The frame sequencer moves a slot from FRONT to BACK only after ``front_done`` for it with no abort, and offers a frame to the Doppler engine only from BACK (frame-sequencer proof).
+- The Doppler engine reads the cube of a slot only while it holds the slot, from the frame handshake to the watermark of ``N`` (Doppler engine proof).
 
-The chain is not closed by a proof in two places. The Doppler engine is not proved to read a slot only after it has taken the frame from the sequencer, and the memory-port proof checks B responses by count per client, not that they return in the order of the client's requests.
+The memory-port link is bounded. The engine proof assumes that a slot is offered only while the engine does not hold it. The frame-sequencer proof gives this, because a slot is offered once while in BACK and leaves BACK only after its watermark has reached ``N``.
 
 Memory port depth
 ~~~~~~~~~~~~~~~~~
 
 The memory-port proof stays bounded at depth 20. A cover run shows the Doppler client holding 8 tags at step 13, 12 at step 19 and 16 at step 25, and not yet 24 by step 32 (2 minutes 39 seconds of one core). At that rate all 24 tags need a depth of about 37. The bounded proof already takes about 400 seconds at depth 20, so a depth at which the client can hold all 24 tags does not fit in the five-minute budget of a proof.
+
+An unbounded proof was tried on the same harness and did not close:
+
+- ``abc pdr`` ran for 1,500 s of one core without a result.
+- k-induction (yices, k = 6) fails its step within seconds on the write-completion property. The harness has invariants for the read tags only, and the write slots, the per-ID order queues and the B queue would need their own.
+
+The order of write completions is a separate task (``order``) that keeps only its own property, bounded at depth 14. A cover reaches the completion of a picked request at step 6.

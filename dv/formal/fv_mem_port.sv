@@ -19,7 +19,9 @@ module fv_mem_port
   input beat_t                        m_axi_rdata_i,
   input logic    [               1:0] m_axi_rresp_i,
   input logic                         m_axi_rlast_i,
-  input logic                         m_axi_rvalid_i
+  input logic                         m_axi_rvalid_i,
+  input logic    [               1:0] pick_client_i,
+  input logic                         pick_now_i
 );
 
   localparam int unsigned NUM_CLIENTS = NUM_WR_CLIENTS + NUM_RD_CLIENTS;
@@ -217,6 +219,54 @@ module fv_mem_port
     end
   end
 
+  // WRITE COMPLETIONS IN REQUEST ORDER
+  // One request of one client is picked. B responses of one ID come back in
+  // AW order, so the picked request is complete once its ID has had as many
+  // B responses as the pieces of the client's requests up to the picked one.
+  logic [         1:0] pick_client_q;
+  logic                picked_q;
+  logic [COUNT_W-1:0] requests_q;
+  logic [COUNT_W-1:0] pieces_q;
+  logic [COUNT_W-1:0] responses_q;
+  logic [COUNT_W-1:0] dones_q;
+  logic [COUNT_W-1:0] pick_done_q;  // completions before the picked one
+  logic [COUNT_W-1:0] pick_pieces_q;  // pieces up to the picked request
+  logic [COUNT_W-1:0] pieces_next;
+  logic               pick_fire;
+
+  assign pick_fire = wr_req_valid_i[pick_client_i] && wr_req_ready[pick_client_i];
+  assign pieces_next = pieces_q + COUNT_W'(1)
+      + COUNT_W'({1'b0, wr_req_i[pick_client_i].addr[PAGE_LSB-1:BEAT_LSB]}
+                 + 8'(wr_req_i[pick_client_i].len) >= 8'd128);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q <= 1'b0;
+      requests_q <= '0;
+      pieces_q <= '0;
+      responses_q <= '0;
+      dones_q <= '0;
+      pick_done_q <= '0;
+      pick_pieces_q <= '0;
+    end else begin
+      if (pick_fire) begin
+        requests_q <= requests_q + 1'b1;
+        pieces_q <= pieces_next;
+        if (pick_now_i && !picked_q) begin
+          picked_q <= 1'b1;
+          pick_done_q <= requests_q;
+          pick_pieces_q <= pieces_next;
+        end
+      end
+      if (b_fire && m_axi_bid_i == AXI_ID_W'(pick_client_i)) begin
+        responses_q <= responses_q + 1'b1;
+      end
+      if (wr_done[pick_client_i]) begin
+        dones_q <= dones_q + 1'b1;
+      end
+    end
+  end
+
   // PREVIOUS CYCLE
   logic [NUM_WR_CLIENTS-1:0] wr_wait_q;
   wr_req_t [NUM_WR_CLIENTS-1:0] wr_req_q;
@@ -246,8 +296,16 @@ module fv_mem_port
   end
 
   // ENVIRONMENT
+  always_ff @(posedge clk_i) begin
+    pick_client_q <= pick_client_i;
+  end
+
   always_comb begin
     assume (rst_ni == past_valid_q);
+    assume (pick_client_i < 2'(NUM_WR_CLIENTS));
+    if (past_valid_q) begin
+      assume (pick_client_i == pick_client_q);
+    end
     if (rst_ni) begin
       for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
         if (wr_req_valid_i[c]) begin
@@ -284,6 +342,7 @@ module fv_mem_port
   end
 
   // PROPERTIES
+`ifndef FV_ORDER_TASK
   always_comb begin
     if (rst_ni && past_valid_q) begin
       if (arvalid) begin
@@ -307,6 +366,17 @@ module fv_mem_port
     end
   end
 
+`else
+  always_comb begin
+    if (rst_ni && past_valid_q && wr_done[pick_client_i]) begin
+      assert (dones_q != requests_q);
+      if (picked_q && dones_q == pick_done_q) begin
+        assert (responses_q >= pick_pieces_q);
+      end
+    end
+  end
+`endif
+
   // REACHABILITY
   always_comb begin
     if (rst_ni && past_valid_q) begin
@@ -315,9 +385,11 @@ module fv_mem_port
       cover (rd_resp_valid[RD_ANGLE] && resp_due_q[0]);
       cover (ar_fire && arid == AXI_ID_W'(2));
       cover (32'(held[RD_ANGLE]) == ANGLE_TAGS);
+      cover (picked_q && wr_done[pick_client_i] && dones_q == pick_done_q);
     end
   end
 
+`ifndef FV_ORDER_TASK
   // HELPER INVARIANTS
   // Internal invariants, checked alongside the properties. They are what an
   // induction proof needs, which the solvers did not close in ten minutes.
@@ -374,5 +446,7 @@ module fv_mem_port
       end
     end
   end
+
+`endif
 
 endmodule

@@ -18,6 +18,7 @@ done
 # longest proof comes first, and the others share the remaining cores.
 proofs=(
   "mem_port bmc 20"
+  "mem_port order 14"
   "det_list prove unbounded(k=4)"
   "det_list cover 20"
   "ctrl_seq prove unbounded(pdr)"

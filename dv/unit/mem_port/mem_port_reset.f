@@ -2,3 +2,4 @@
 dv/common/sgr_axi_mem_model.sv
 dv/unit/mem_port/tb_mem_port.sv
 // plusargs: +mode=reset +seed=3
+dv/formal/fv_mem_port_order_sva.sv
