@@ -9,25 +9,25 @@ module fv_doppler
   localparam int unsigned K_W          = 13,
   localparam int unsigned WIDE_W       = AXI_ADDR_W + 1
 ) (
-  input logic                       clk_i,
-  input logic                       rst_ni,
-  input logic                       frame_valid_i,
-  input logic                       frame_slot_i,
-  input addr_t    [            1:0] cube_base_i,
-  input logic     [            1:0] n_large_i,        // N = 256, else 128
-  input logic                       rd_req_ready_i,
-  input logic                       rd_resp_valid_i,
-  input logic     [      BUF_W-1:0] rd_resp_buf_i,
-  input logic                       compute_ready_i,
-  input logic                       compute_done_i,
-  input logic                       compute_idle_i,
-  input logic     [            1:0] half_free_i,
-  input logic                       release_i,
-  input logic                       plane_done_i,
-  input logic                       row_done_i,
-  input logic                       row_slot_i,
-  input logic                       pick_slot_i,      // symbolic cube address
-  input logic     [AXI_ADDR_W-1:0]  pick_offset_i
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input logic                   frame_valid_i,
+  input logic                   frame_slot_i,
+  input addr_t [           1:0] cube_base_i,
+  input logic  [           1:0] n_large_i,        // N = 256, else 128
+  input logic                   rd_req_ready_i,
+  input logic                   rd_resp_valid_i,
+  input logic  [     BUF_W-1:0] rd_resp_buf_i,
+  input logic                   compute_ready_i,
+  input logic                   compute_done_i,
+  input logic                   compute_idle_i,
+  input logic  [           1:0] half_free_i,
+  input logic                   release_i,
+  input logic                   plane_done_i,
+  input logic                   row_done_i,
+  input logic                   row_slot_i,
+  input logic                   pick_slot_i,      // symbolic cube address
+  input logic  [AXI_ADDR_W-1:0] pick_offset_i
 );
 
   // CONTEXT
@@ -57,13 +57,13 @@ module fv_doppler
   // the cut modules beside this file, so no plane data is kept and write-back
   // is seen where a plane buffer is handed to the writer. The writer's own
   // bursts are checked by the bound assertions of the Doppler unit tests.
-  logic        frame_ready;
-  logic        rd_req_valid;
-  rd_req_t     rd_req;
-  rd_resp_t    rd_resp;
-  logic        wm_valid;
-  logic        wm_slot;
-  logic [RANGE_W:0] wm_count;
+  logic                 frame_ready;
+  logic                 rd_req_valid;
+  rd_req_t              rd_req;
+  rd_resp_t             rd_resp;
+  logic                 wm_valid;
+  logic                 wm_slot;
+  logic     [RANGE_W:0] wm_count;
 
   always_comb begin
     rd_resp = '0;
@@ -133,8 +133,8 @@ module fv_doppler
   assign wb_addr = WIDE_W'(u_dut.desc_q[u_dut.wb_ptr_q].plane_addr);
 
   for (genvar s = 0; s < 2; s++) begin : g_event
-    assign rd_in[s] = rd_addr >= base[s] && rd_addr < limit[s];
-    assign wb_in[s] = wb_addr >= base[s] && wb_addr < limit[s];
+    assign rd_in[s]  = rd_addr >= base[s] && rd_addr < limit[s];
+    assign wb_in[s]  = wb_addr >= base[s] && wb_addr < limit[s];
     assign finish[s] = wm_valid && wm_slot == 1'(s) && wm_count == planes[s];
   end
 
@@ -145,8 +145,8 @@ module fv_doppler
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
-      read_q <= '0;
+      held_q   <= '0;
+      read_q   <= '0;
       handed_q <= '0;
     end else begin
       for (int s = 0; s < 2; s++) begin
@@ -160,8 +160,8 @@ module fv_doppler
           handed_q[s] <= handed_q[s] + 1'b1;
         end
         if (frame_fire && frame_slot_i == 1'(s)) begin
-          held_q[s] <= 1'b1;
-          read_q[s] <= '0;
+          held_q[s]   <= 1'b1;
+          read_q[s]   <= '0;
           handed_q[s] <= '0;
         end
       end
@@ -172,13 +172,13 @@ module fv_doppler
   logic              pick_slot_q;
   logic [WIDE_W-1:0] pick_offset_q;
   logic [WIDE_W-1:0] pick;
-  logic [1:0]        pick_reads_q;
-  logic [1:0]        pick_writes_q;
+  logic [       1:0] pick_reads_q;
+  logic [       1:0] pick_writes_q;
   logic              pick_read;
   logic              pick_write;
 
   always_ff @(posedge clk_i) begin
-    pick_slot_q <= pick_slot_i;
+    pick_slot_q   <= pick_slot_i;
     pick_offset_q <= WIDE_W'(pick_offset_i);
   end
 
@@ -188,10 +188,10 @@ module fv_doppler
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_reads_q <= '0;
+      pick_reads_q  <= '0;
       pick_writes_q <= '0;
     end else if (frame_fire && frame_slot_i == pick_slot_i) begin
-      pick_reads_q <= '0;
+      pick_reads_q  <= '0;
       pick_writes_q <= '0;
     end else begin
       if (pick_read && pick_reads_q != 2'd3) begin
@@ -248,11 +248,11 @@ module fv_doppler
   end
 
   addr_t [1:0] cube_base_q;
-  logic [1:0] n_large_q;
+  logic  [1:0] n_large_q;
 
   always_ff @(posedge clk_i) begin
     cube_base_q <= cube_base_i;
-    n_large_q <= n_large_i;
+    n_large_q   <= n_large_i;
   end
 
   always_comb begin

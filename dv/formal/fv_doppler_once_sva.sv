@@ -7,20 +7,20 @@ module fv_doppler_once_sva
   localparam int unsigned K_W         = 16,
   localparam int unsigned WIDE_W      = AXI_ADDR_W + 1
 ) (
-  input logic                        clk_i,
-  input logic                        rst_ni,
-  input frame_ctx_t [           1:0] ctx_i,
-  input logic                        frame_fire_i,
-  input logic                        frame_slot_i,
-  input logic                        rd_fire_i,
-  input addr_t                       rd_addr_i,
-  input logic                        wb_fire_i,
-  input addr_t                       wb_addr_i,
-  input logic                        wr_fire_i,
-  input addr_t                       wr_addr_i,
-  input logic                        wm_valid_i,
-  input logic                        wm_slot_i,
-  input logic       [     RANGE_W:0] wm_count_i
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input frame_ctx_t [      1:0] ctx_i,
+  input logic                   frame_fire_i,
+  input logic                   frame_slot_i,
+  input logic                   rd_fire_i,
+  input addr_t                  rd_addr_i,
+  input logic                   wb_fire_i,
+  input addr_t                  wb_addr_i,
+  input logic                   wr_fire_i,
+  input addr_t                  wr_addr_i,
+  input logic                   wm_valid_i,
+  input logic                   wm_slot_i,
+  input logic       [RANGE_W:0] wm_count_i
 );
 
   // CUBE OF EACH HELD SLOT
@@ -86,8 +86,8 @@ module fv_doppler_once_sva
     `SGR_ASSERT(cube_read_in_order,
                 rd_fire_i && rd_in[s] |->
                 WIDE_W'(rd_addr_i) == base_q[s] + WIDE_W'(read_q[s]) * WIDE_W'(BURST_BYTES))
-    `SGR_ASSERT(cube_read_once, rd_fire_i && rd_in[s] |->
-                read_q[s] < planes_q[s] * plane_bursts_q[s])
+    `SGR_ASSERT(cube_read_once,
+                rd_fire_i && rd_in[s] |-> read_q[s] < planes_q[s] * plane_bursts_q[s])
     `SGR_ASSERT(plane_handed_in_order,
                 wb_fire_i && wb_in[s] |->
                 WIDE_W'(wb_addr_i) == base_q[s] + WIDE_W'(handed_q[s]) * (plane_bytes))

@@ -39,8 +39,8 @@ module sgr_doppler_planes
 
   // Addresses do not depend on plane data, so the buffers hold none.
   assign cmp_rd_data_o = '0;
-  assign wb_rd_data_o = '0;
-  assign ecc_event_o = '0;
-  assign ecc_double_o = '0;
+  assign wb_rd_data_o  = '0;
+  assign ecc_event_o   = '0;
+  assign ecc_double_o  = '0;
 
 endmodule

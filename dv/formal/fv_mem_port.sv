@@ -223,8 +223,8 @@ module fv_mem_port
   // One request of one client is picked. B responses of one ID come back in
   // AW order, so the picked request is complete once its ID has had as many
   // B responses as the pieces of the client's requests up to the picked one.
-  logic [         1:0] pick_client_q;
-  logic                picked_q;
+  logic [        1:0] pick_client_q;
+  logic               picked_q;
   logic [COUNT_W-1:0] requests_q;
   logic [COUNT_W-1:0] pieces_q;
   logic [COUNT_W-1:0] responses_q;
@@ -251,7 +251,7 @@ module fv_mem_port
     end else begin
       if (pick_fire) begin
         requests_q <= requests_q + 1'b1;
-        pieces_q <= pieces_next;
+        pieces_q   <= pieces_next;
         if (pick_now_i && !picked_q) begin
           picked_q <= 1'b1;
           pick_done_q <= requests_q;

@@ -5,13 +5,13 @@ module fv_mem_port_order_sva
 #(
   localparam int unsigned MARKS = 32
 ) (
-  input logic                                clk_i,
-  input logic                                rst_ni,
-  input logic    [NUM_WR_CLIENTS-1:0]        wr_req_fire_i,
-  input wr_req_t [NUM_WR_CLIENTS-1:0]        wr_req_i,
-  input logic                                b_fire_i,
-  input logic    [      AXI_ID_W-1:0]        b_id_i,
-  input logic    [NUM_WR_CLIENTS-1:0]        wr_done_i
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic    [NUM_WR_CLIENTS-1:0] wr_req_fire_i,
+  input wr_req_t [NUM_WR_CLIENTS-1:0] wr_req_i,
+  input logic                         b_fire_i,
+  input logic    [      AXI_ID_W-1:0] b_id_i,
+  input logic    [NUM_WR_CLIENTS-1:0] wr_done_i
 );
 
   localparam int unsigned PAGE_LSB = 12;
