@@ -526,7 +526,7 @@ Write-back is therefore seen where the engine hands a plane buffer to the writer
      - depth
      - run time
    * - prove
-     - Every read request lies in the cube of a held slot and is the next 512-byte burst of that cube, at ``cube_base + 512 k`` with ``k`` below ``N * 12``. Every plane handed to the writer lies in the cube of a held slot and is the next plane, at ``cube_base + P r`` with ``r`` below ``N``, after every read of that plane was requested. When the watermark of a held slot reports ``N``, all ``N * 12`` bursts have been read and all ``N`` planes handed over. The picked address is read at most once and handed to write-back at most once, never before its read, and exactly once each when its frame's watermark reports ``N``.
+     - Every read request lies in the cube of a held slot and is the next 512-byte burst of that cube, at ``cube_base + 512 k`` with ``k`` below ``N * 12`` (a plane is 12 bursts at this size). Every plane handed to the writer lies in the cube of a held slot and is the next plane, at ``cube_base + P r`` with ``r`` below ``N``, after every read of that plane was requested. When the watermark of a held slot reports ``N``, all ``N * 12`` bursts have been read and all ``N`` planes handed over. The picked address is read at most once and handed to write-back at most once, never before its read, and exactly once each when its frame's watermark reports ``N``.
      - unbounded (k-induction, k = 1)
      - about 130 s
    * - cover
@@ -552,7 +552,7 @@ The same properties are written as concurrent assertions for Verilator in two bi
 Read after handover
 ~~~~~~~~~~~~~~~~~~~
 
-A Doppler read of a slot must not start before every cube write of that slot has its B response. Three proofs carry the chain:
+A Doppler read of a slot must not start before every cube write of that slot has its B response. These proofs carry the chain:
 
 - The cube writer raises ``front_done_o`` for a slot only after every accepted burst of that slot has ``wr_done_i`` (cube writer, once task).
 - The memory port raises ``wr_done_o`` for a write client only after a B response with that client's ID that it has not yet reported (memory-port proof, bounded at depth 20).
@@ -560,7 +560,7 @@ A Doppler read of a slot must not start before every cube write of that slot has
 - The frame sequencer moves a slot from FRONT to BACK only after ``front_done`` for it with no abort, and offers a frame to the Doppler engine only from BACK (frame-sequencer proof).
 - The Doppler engine reads the cube of a slot only while it holds the slot, from the frame handshake to the watermark of ``N`` (Doppler engine proof).
 
-The memory-port link is bounded. The engine proof assumes that a slot is offered only while the engine does not hold it. The frame-sequencer proof gives this, because a slot is offered once while in BACK and leaves BACK only after its watermark has reached ``N``.
+The memory-port links are bounded. The engine proof assumes that a slot is offered only while the engine does not hold it. The frame-sequencer proof gives this, because a slot is offered once while in BACK and leaves BACK only after its watermark has reached ``N``.
 
 Memory port depth
 ~~~~~~~~~~~~~~~~~
