@@ -18,6 +18,7 @@ done
 # longest proof comes first, and the others share the remaining cores.
 proofs=(
   "mem_port bmc 20"
+  "mem_port order 14"
   "det_list prove unbounded(k=4)"
   "det_list cover 20"
   "ctrl_seq prove unbounded(pdr)"
@@ -30,6 +31,8 @@ proofs=(
   "cube_writer cover 40"
   "doppler_fill prove unbounded(k=2)"
   "doppler_fill cover 16"
+  "doppler prove unbounded(k=1)"
+  "doppler cover 24"
 )
 
 mkdir -p "$out"
