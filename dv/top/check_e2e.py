@@ -108,6 +108,7 @@ class Run:
         self.chunks = defaultdict(list)  # segment: [(chunk, length, read, write)]
         self.dropped_events = defaultdict(list)
         self.profiles = defaultdict(dict)  # segment: {request: Profile}
+        self.alternatives = defaultdict(dict)  # segment: {request: Profile the frame must not get}
         self.aborted = defaultdict(set)
         self.adc_sat = defaultdict(dict)  # segment: {channel: ADC_SAT}
         self.counters = {}  # segment: (DROPPED_BEATS, EXCESS_CHIRPS)
@@ -137,6 +138,9 @@ class Run:
             elif kind == "profile":
                 words = {0x100 + 4 * k: int(v, 16) for k, v in enumerate(values[2:])}
                 self.profiles[int(values[0])][int(values[1])] = Profile.from_registers(words)
+            elif kind == "alternative":
+                words = {0x100 + 4 * k: int(v, 16) for k, v in enumerate(values[2:])}
+                self.alternatives[int(values[0])][int(values[1])] = Profile.from_registers(words)
             elif kind == "counters":
                 self.counters[int(values[0])] = (int(values[1]), int(values[2]))
             elif kind == "adc_sat":
@@ -324,6 +328,18 @@ def check_detected(cells, seen, loops, out):
         print(f"figure targets {' '.join(f'{r}:{d}' for r, d in cells)} "
               f"{'all detected' if not missing else f'{missing} missed'}")
     return missing
+
+
+def check_distinct(result, other, out):
+    """The frame's profile and the one it must not get give different detections."""
+    expected = [(d.range_bin, d.doppler_bin, d.power) for d in result.detections]
+    alternative = [(d.range_bin, d.doppler_bin, d.power) for d in other.detections]
+    print(f"figure frame {result.frame_number}: {len(expected)} detections with its profile, "
+          f"{len(alternative)} with the other one")
+    if expected == alternative:
+        out("both profiles give the same detections, so the records cannot tell which one the frame got")
+        return 1
+    return 0
 
 
 def check_ecc_double_header(entry, result, out):
@@ -551,6 +567,10 @@ def check_segment(run, segment, report):
         frame_tables = tables_at.get(request_of.get(number), tables)
         slot = runs[run_of[number]][0] if run_of.get(number) is not None else run.done[segment].get(number, 0)
         extra = stages.error_mask("ecc_double") if number in run.ecc_double[segment] else 0
+        alternative = run.alternatives[segment].get(request_of.get(number))
+        if alternative is not None:
+            other = run_frame(frame.re, frame.im, alternative, frame_tables, build, number, frame.errors, extra,
+                              frame.adc_sat, slot=slot, repair_state=state.copy())
         result = run_frame(frame.re, frame.im, frame.profile, frame_tables, build, number, frame.errors, extra,
                            frame.adc_sat, slot=slot, repair_state=state)
         if number in run.done[segment] and run.done[segment][number] != slot:
@@ -638,6 +658,8 @@ def check_segment(run, segment, report):
             out("no header in the ring")
             count += 1
 
+        if alternative is not None:
+            count += check_distinct(result, other, out)
         if run.edges:
             count += check_edges(result, out)
         if run.list_overflow:

@@ -1415,6 +1415,7 @@ module tb_top;
   // FEATURE TESTS
 `include "dv/top/tb_top_features.svh"
 `include "dv/top/tb_top_profile.svh"
+`include "dv/top/tb_top_race.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1472,6 +1473,10 @@ module tb_top;
       "profile_overlap": run_profile_overlap();
       "continuous": run_continuous();
       "slot_wait": run_slot_wait();
+      "commit_before_request": run_commit_race(-1);
+      "commit_with_request": run_commit_race(0);
+      "commit_after_request": run_commit_race(1);
+      "size_change_1024": run_size_change();
       default: run_feature_scenario(scenario);
     endcase
 
