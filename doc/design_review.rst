@@ -21,7 +21,7 @@ First review
    * - Port skew of up to one chirp overran a shared chirp buffer: port 3 leading port 0 by 6,500 cycles overwrote samples 0 to 36 of channels 14 and 15 before they were read.
      - high
      - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification.
-     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). The change from ``N = 1024`` to ``N = 256`` is not run, because it is too slow in simulation.
+     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). A change from ``N = 1024`` to ``N = 256`` with the last port lagging inside the limit and frame 1 granted while frame 0's last chirp is read (``dv/top/size_change_1024.f``).
    * - Bursts crossed 4 KiB (a snapshot at ``NUM_RX = 8`` over 0x1F80 to 0x20FF, a 24-beat row as 16 + 8, ring records).
      - high
      - The memory port splits every request at 4 KiB, each read piece with its own tag, and asserts that no AR or AW burst crosses 4 KiB. The memory model fails any crossing burst.
@@ -45,7 +45,7 @@ First review
    * - The shadow profile could latch half an update (``L = 256`` with a 128-entry window).
      - medium
      - Staging set and commit bit; a frame request latches only the committed set; a commit in the same cycle gives the old set.
-     - Control unit test of a commit racing a frame request in the same cycle and one cycle either side.
+     - Control unit test of a commit racing a frame request in the same cycle and one cycle either side; the same three cases at the top level, with the offset checked at the ports (``dv/top/commit_before_request.f``, ``dv/top/commit_with_request.f``, ``dv/top/commit_after_request.f``).
    * - A ring smaller than one worst-case frame deadlocked for good.
      - medium
      - A ring smaller than a header plus ``2 * LIST_DEPTH`` records is refused by the region check.
