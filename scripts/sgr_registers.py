@@ -75,8 +75,16 @@ def region(name, offset, doc):
     ]
 
 
+# RELEASE
+ID_BLOCK = 0x5352
+RELEASE = (1, 0)  # major, minor
+
 REGISTERS = [
-    Reg("ID", 0x000, "RO", 0x53520100, "block identifier and version"),
+    Reg("ID", 0x000, "RO", (ID_BLOCK << 16) | (RELEASE[0] << 8) | RELEASE[1],
+        f"reads release {RELEASE[0]}.{RELEASE[1]}",
+        fields=[Field("MINOR", 7, 0, "release minor number"), Field("MAJOR", 15, 8, "release major number"),
+                Field("BLOCK", 31, 16, f"block identifier 0x{ID_BLOCK:04X}, the letters SR")],
+        prefix="ID"),
     Reg("BUILD", 0x004, "RO", reset_doc="build",
         reset_sv="{4'd0, 4'(NUM_TX), 4'd0, 4'($clog2(LIST_DEPTH)), 4'd0, 4'($clog2(RANGE_MAX)), "
                  "3'd0, 5'(NUM_RX)}",
@@ -187,6 +195,10 @@ CLIENTS = ["CUBE_WRITE", "DOPPLER_WRITE", "PCLOUD_WRITE", "DOPPLER_READ", "ANGLE
 
 # Constants of the header that are no register
 CONSTANTS = [
+    ("Values of ID", [
+        ("ID_BLOCK_VALUE", f"0x{ID_BLOCK:04X}u"), ("RELEASE_MAJOR", f"{RELEASE[0]}u"),
+        ("RELEASE_MINOR", f"{RELEASE[1]}u"),
+    ]),
     ("Slot states in STATUS", [("SLOT_FREE", "0u"), ("SLOT_FRONT", "1u"), ("SLOT_BACK", "2u")]),
     ("CFAR modes", [("CFAR_CA", "0u"), ("CFAR_GO", "1u"), ("CFAR_SO", "2u")]),
     ("Region base pairs of slot s", [

@@ -77,6 +77,14 @@
 #define SGR_CLIENT_DOPPLER_READ    3u
 #define SGR_CLIENT_ANGLE_READ      4u
 
+/* ID */
+#define SGR_ID_MINOR_SHIFT         0u
+#define SGR_ID_MINOR_MASK          0x000000FFu
+#define SGR_ID_MAJOR_SHIFT         8u
+#define SGR_ID_MAJOR_MASK          0x0000FF00u
+#define SGR_ID_BLOCK_SHIFT         16u
+#define SGR_ID_BLOCK_MASK          0xFFFF0000u
+
 /* BUILD */
 #define SGR_BUILD_NUM_RX_SHIFT     0u
 #define SGR_BUILD_NUM_RX_MASK      0x0000001Fu
@@ -237,6 +245,11 @@
 /* Profile word 0x30 */
 #define SGR_PROF_CHIRP_TIMEOUT_SHIFT 0u
 #define SGR_PROF_CHIRP_TIMEOUT_MASK 0x0000FFFFu
+
+/* Values of ID */
+#define SGR_ID_BLOCK_VALUE         0x5352u
+#define SGR_RELEASE_MAJOR          1u
+#define SGR_RELEASE_MINOR          0u
 
 /* Slot states in STATUS */
 #define SGR_SLOT_FREE              0u
