@@ -33,6 +33,7 @@ proc worst_of { paths } {
 }
 
 # SLACK PER CORNER
+# Total negative slack is summed over the failing endpoints, one path each.
 puts "== route timing"
 foreach corner {WC BC} {
   foreach {kind check} {max setup min hold} {
@@ -46,10 +47,43 @@ foreach corner {WC BC} {
     set end [get_full_name [$worst pin]]
     set failing [find_timing_paths -path_delay $kind -corner $corner -slack_max 0 \
       -group_path_count 1000000 -endpoint_path_count 1]
-    puts [format "%-2s %-5s slack %8.1f ps  failing %6d  %s" $corner $check $slack \
-      [llength $failing] $end]
+    set tns 0.0
+    foreach path $failing {
+      set tns [expr {$tns + min(0.0, [$path slack] * 1e12)}]
+    }
+    puts [format "%-2s %-5s slack %8.1f ps  tns %10.1f ps  failing %6d  %s" $corner $check \
+      $slack $tns [llength $failing] $end]
   }
 }
+
+# CELLS AND AREA
+# Fill and tap cells are counted apart from logic, and utilization is logic
+# and macro area over the core.
+set logic_count 0
+set logic_area 0.0
+set physical_count 0
+set macro_count 0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] * double([$master getHeight]) / ($dbu * $dbu)}]
+  if { [$master isBlock] } {
+    incr macro_count
+    set macro_area [expr {$macro_area + $area}]
+  } elseif { [$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST} } {
+    incr physical_count
+  } else {
+    incr logic_count
+    set logic_area [expr {$logic_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {[$core dx] * double([$core dy]) / ($dbu * $dbu)}]
+puts "== layout"
+puts [format "cells logic %d  fill and tap %d  macros %d" $logic_count $physical_count \
+  $macro_count]
+puts [format "area logic %.1f um2  macros %.1f um2  core %.1f um2  utilization %.1f %%" \
+  $logic_area $macro_area $core_area [expr {100.0 * ($logic_area + $macro_area) / $core_area}]]
 
 # WORST PATHS
 report_checks -path_delay max -corner WC -fields {fanout} -digits 1

@@ -89,32 +89,63 @@ def elapsed_seconds(log_dir):
     return total
 
 
+# Every line a layout must report, with the pattern that reads it
+PNR_LINES = {
+    "die": r"die [\d.]+ x [\d.]+ um",
+    "core": r"core [\d.]+ x [\d.]+ um",
+    "parasitics": r"parasitics: .+",
+    **{f"{corner} {check}":
+       rf"{corner} {check}\s+slack\s+-?[\d.]+ ps\s+tns\s+-?[\d.]+ ps\s+failing\s+\d+\s+\S+"
+       for corner in ("WC", "BC") for check in ("setup", "hold")},
+    "cells": r"cells logic \d+  fill and tap \d+  macros \d+",
+    "area": r"area logic [\d.]+ um2  macros [\d.]+ um2  core [\d.]+ um2  utilization [\d.]+ %",
+}
+
+
 def pnr_summary(top, build):
     base = f"asap7/{top}_{build}/base"
     work = ROOT / "build" / "syn"
     log_dir = work / "logs" / base
     print(f"## {top}")
-    report_json = log_dir / "6_report.json"
     timing_log = log_dir / "route_timing.log"
-    if not report_json.exists() or not timing_log.exists():
-        print("no finished layout")
-        return False
-    metrics = json.loads(report_json.read_text())
     route_json = log_dir / "5_2_route.json"
-    route = json.loads(route_json.read_text()) if route_json.exists() else {}
-    cells, area, macros, _ = synth_stats(work / "reports" / base / "synth_stat.txt")
-    print(f"synthesis cells {cells}  macros {sum(macros.values())}  "
-          f"final instances {metrics.get('finish__design__instance__count__stdcell')}")
-    print(f"area stdcell {metrics.get('finish__design__instance__area__stdcell')} um2  "
-          f"macro {metrics.get('finish__design__instance__area__macros')} um2  "
-          f"utilization {metrics.get('finish__design__instance__utilization')}")
-    print(f"router DRC violations {route.get('detailedroute__route__drc_errors', 'not reported')}")
+    missing = [path.name for path in (timing_log, route_json) if not path.exists()]
+    if missing:
+        print(f"no finished layout: missing {', '.join(missing)}")
+        return False
+
+    ok = True
+    lines = timing_log.read_text().splitlines()
+    for label, pattern in PNR_LINES.items():
+        found = [line for line in lines if re.fullmatch(pattern, line.strip())]
+        if not found:
+            print(f"FAIL route_timing.log has no {label} line")
+            ok = False
+            continue
+        line = found[-1].strip()
+        print(line)
+        slack = re.search(r"slack\s+(-?[\d.]+)", line)
+        if slack and float(slack[1]) < 0:
+            print(f"FAIL negative {label} slack")
+            ok = False
+
+    # Detailed router violations from the route stage's metrics
+    drc = json.loads(route_json.read_text()).get("detailedroute__route__drc_errors")
+    if isinstance(drc, int):
+        print(f"router DRC violations {drc}")
+        if drc:
+            print("FAIL router DRC violations")
+            ok = False
+    else:
+        print("FAIL 5_2_route.json has no detailedroute__route__drc_errors")
+        ok = False
+
+    stat_file = work / "reports" / base / "synth_stat.txt"
+    if stat_file.exists():
+        cells, _, macros, _ = synth_stats(stat_file)
+        print(f"synthesis cells {cells}  macros {sum(macros.values())}")
     print(f"runtime {elapsed_seconds(log_dir) / 60:.1f} min (sum of stage logs)")
-    text = timing_log.read_text()
-    for line in text.splitlines():
-        if re.match(r"(die|core|parasitics) ", line) or re.match(r"(WC|BC) ", line):
-            print(line)
-    return True
+    return ok
 
 
 def main():
@@ -123,6 +154,7 @@ def main():
         finished = [pnr_summary(top, build) for top in sys.argv[2:]]
         sys.exit(0 if all(finished) else 1)
     units = sys.argv[1:]
+    ok = True
     for unit in units:
         work = ROOT / "build" / f"syn_{unit.removeprefix('sgr_')}"
         base = f"asap7/{unit}_{build}/base"
@@ -131,6 +163,7 @@ def main():
         print(f"## {unit}")
         if not stat_file.exists():
             print("no synthesis result")
+            ok = False
             continue
         cells, area, macros, macro_area = synth_stats(stat_file)
         macro_list = ", ".join(f"{count} {name}" for name, count in macros.items()) or "none"
@@ -143,9 +176,16 @@ def main():
                   f"  instances {metrics.get('floorplan__design__instance__count')}")
         if not log_file.exists():
             print("no timing report")
+            ok = False
             continue
-        for label, lines in parse_sections(log_file).items():
+        sections = parse_sections(log_file)
+        for label in ("floorplan", "floorplan with repair_timing"):
+            if label not in sections:
+                print(f"FAIL slack_paths.log has no {label} section")
+                ok = False
+        for label, lines in sections.items():
             print_section(label, lines)
+    sys.exit(0 if ok else 1)
 
 
 if __name__ == "__main__":
