@@ -1,6 +1,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# UNBUFFERED RESET
+# The synchronized reset drives about 18,000 pins through one unbuffered gate,
+# so its slew is hundreds of nanoseconds. The slew would otherwise reach every
+# path through a gate that also takes the reset as data, so the synchronizer
+# is left out of timing until placement buffers its tree.
+set_disable_timing [get_cells u_rst_sync.*]
+
 # ENDPOINTS
 # Only register data pins, macro inputs and output ports are timed. Resets
 # are not buffered before placement, so their recovery checks mean nothing yet.
