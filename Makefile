@@ -68,6 +68,26 @@ synth:
 	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl \
 		RUN_LOG_NAME_STEM=synth_timing
 
+# GATE-LEVEL SIMULATION
+# The netlist that make synth wrote, with the platform's cell models and our
+# own RAM macro models. gates runs one test in Verilator from random initial
+# state, and gates_reset runs the netlist in Icarus from X through reset.
+GATES_NETLIST ?= $(SYN_WORK)/results/asap7/$(SGR_TOP)_$(SGR_BUILD)/base/1_2_yosys.v
+GATES_TEST_sgr_top := dv/top/e2e_small.f
+GATES_TEST_sgr_det_list := dv/gates/det_list.f
+GATES_RESET_sgr_top := dv/gates/tb_gates_reset.sv
+GATES_RESET_sgr_det_list := dv/gates/tb_gates_det_list.sv
+GATES_TEST ?= $(GATES_TEST_$(SGR_TOP))
+GATES_RESET ?= $(GATES_RESET_$(SGR_TOP))
+
+.PHONY: gates gates_reset
+
+gates:
+	$(TIMED) scripts/gates.sh sim $(GATES_NETLIST) $(GATES_TEST) $(SGR_BUILD)
+
+gates_reset:
+	$(TIMED) scripts/gates.sh reset $(GATES_NETLIST) $(GATES_RESET) $(SGR_BUILD)
+
 .PHONY: macros macro_place
 
 # RAM macros of the flattened block per kind, as the flow will see them

@@ -12,8 +12,9 @@ if [[ $# -gt 0 ]]; then
   tests=("$@")
 else
   # Release runs (dv/top/release) take hours and run only from make release.
+  # Gate-level tests (dv/gates) need a netlist and run only from make gates.
   mapfile -t tests < <(grep -rl --include='*.f' -E '^[[:space:]]*--top-module' dv |
-    grep -v '^dv/top/release/' | sort)
+    grep -v -e '^dv/top/release/' -e '^dv/gates/' | sort)
 fi
 
 # Known failures: "path/to/test.f  reason" per line
