@@ -60,6 +60,17 @@ if command -v ccache >/dev/null; then
 fi
 
 # COMPILE
+# Unit models whose tests simulate for a second or two are compiled at -O0, because their build is
+# most of their cost and of each mutant's. The control testbench, one large timed process, took
+# 75 s of CPU at -O1 and 18 s at -O0. CFAR and ingress tests simulate 10 to 100 times slower at
+# -O0, so they stay at -O1 with the other units. SIM_OPT overrides the choice.
+case $test_file in
+  dv/unit/ctrl/* | dv/unit/cube_writer/* | dv/unit/mem_port/* | dv/unit/angle/* | \
+    dv/unit/repair/* | dv/unit/doppler/*) opt=-O0 ;;
+  *) opt=-O1 ;;
+esac
+opt=${SIM_OPT:-$opt}
+
 # Tests with the same sources, build list and RTL tree share one model. The
 # lock keeps two of them from building it at the same time.
 # A model is built again only when a source file or the tool has changed.
@@ -75,6 +86,7 @@ stamp=$(
     [[ -f $file ]] && cat "$file"
   done
   verilator --version
+  echo "$opt"
 ) || fail "cannot read the sources" 2
 stamp=$(sha1sum <<<"$stamp" | cut -c1-40)
 mkdir -p "$obj"
@@ -86,8 +98,9 @@ mkdir -p "$obj"
   fi
   rm -f "$obj/stamp"
   echo "$sources" >"$obj/rtl.f"
-  # Models are compiled at -O1 rather than the default -Os. That halves the compile time of the
-  # top-level model, which took more CPU than most of its tests, and e2e_small runs as fast.
+  # Other models are compiled at -O1 rather than the default -Os. That halves the compile time of
+  # the top-level model, which took more CPU than most of its tests, and e2e_small runs as fast.
+  # At -O2 the top-level model took 2.4 times as long to build and simulated only 12% faster.
   # Every model is compiled as one file (VM_PARALLEL_BUILDS=0). The headers are then read once
   # and no precompiled header is built, which saves a third of a unit model's build, while
   # the slow code of the top-level model costs about 10 s more at -O1.
@@ -95,7 +108,7 @@ mkdir -p "$obj"
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique \
-    -MAKEFLAGS "OPT_FAST=-O1 VM_PARALLEL_BUILDS=0" \
+    -MAKEFLAGS "OPT_FAST=$opt VM_PARALLEL_BUILDS=0" \
     -j "${BUILD_JOBS:-$(nproc)}" \
     -I"$rtl_root" -f "$obj/rtl.f" -f "$test_file" \
     --Mdir "$obj" -o sim ${SIM_FLAGS:-} &&
