@@ -62,11 +62,13 @@ fi
 # COMPILE
 # Unit models whose tests simulate for a second or two are compiled at -O0, because their build is
 # most of their cost and of each mutant's. The control testbench, one large timed process, took
-# 75 s of CPU at -O1 and 18 s at -O0. CFAR and ingress tests simulate 10 to 100 times slower at
-# -O0, so they stay at -O1 with the other units. SIM_OPT overrides the choice.
+# 75 s of CPU at -O1 and 18 s at -O0. Ingress tests simulate ten times slower at -O0 but as fast
+# at -Og, which halves their builds. CFAR tests simulate twice as slow at -Og, so CFAR stays at
+# -O1 with the other units. SIM_OPT overrides the choice.
 case $test_file in
   dv/unit/ctrl/* | dv/unit/cube_writer/* | dv/unit/mem_port/* | dv/unit/angle/* | \
     dv/unit/repair/* | dv/unit/doppler/*) opt=-O0 ;;
+  dv/unit/ingress/*) opt=-Og ;;
   *) opt=-O1 ;;
 esac
 opt=${SIM_OPT:-$opt}
