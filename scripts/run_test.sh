@@ -71,6 +71,11 @@ case $test_file in
   dv/unit/ingress/*) opt=-Og ;;
   *) opt=-O1 ;;
 esac
+# The rx4 and rx8 top-level models run one short test each, so their build counts for more than
+# their simulation. At -Og the rx4 model built in half the time and simulated 21% slower.
+if [[ $test_file == dv/top/* && ($build == rx4 || $build == rx8) ]]; then
+  opt=-Og
+fi
 opt=${SIM_OPT:-$opt}
 
 # Tests with the same sources, build list and RTL tree share one model. The
