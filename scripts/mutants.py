@@ -20,7 +20,19 @@ MAX_WAIVED = 2
 WORK = ROOT / "build/mutants"
 SEED = 20261220
 UNITS = ["ingress", "repair", "range_fft", "cube_writer", "mem_port", "doppler",
-         "cfar", "det_list", "angle", "pcloud", "ctrl", "tile_buffer", "ecc"]
+         "cfar", "det_list", "angle", "pcloud", "ctrl", "tile_buffer", "ecc",
+         "fft", "cmul", "secded", "fifo", "skid", "ram"]
+# Catching tests of the shared modules, which have no folder of their own under dv/unit
+SHARED_TESTS = {
+    "tile_buffer": "dv/unit/cube_writer/cube_writer_ecc.f",
+    "ecc": "dv/unit/cube_writer/cube_writer_ecc.f",
+    "fft": "dv/unit/range_fft/fft_lane_max16.f",
+    "cmul": "dv/unit/common/cmul_random.f",
+    "secded": "dv/unit/common/secded_errors.f",
+    "fifo": "dv/unit/common/fifo_random.f",
+    "skid": "dv/unit/common/skid_random.f",
+    "ram": "dv/unit/common/ram_wrappers.f",
+}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 HEADER = ("# Deliberate test bugs: every row is a one-line fault that the runner plants\n"
           "# in a copy of rtl/ to show that its test catches it. None of them belongs\n"
@@ -127,10 +139,26 @@ def unit_files():
     return files
 
 
-def candidates(units=None):
+def parse_spans(files):
+    """Map each "file" or "file:first-last" argument to its line span."""
+    spans = {}
+    for text in files or []:
+        name, _, lines = text.partition(":")
+        first, _, last = lines.partition("-")
+        path = (ROOT / name).resolve()
+        if not path.is_file():
+            raise SystemExit(f"mutants: no such file {name}")
+        spans.setdefault(path, []).append((int(first or 1), int(last or first or 1 << 30)))
+    return spans
+
+
+def candidates(units=None, files=None):
     control, datapath = [], []
+    spans = parse_spans(files)
     for unit, path in unit_files():
         if units and unit not in units:
+            continue
+        if spans and path.resolve() not in spans:
             continue
         in_logic = False
         in_reset = False
@@ -143,8 +171,9 @@ def candidates(units=None):
                 depth = 0
             if in_logic:
                 depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
-            # Reset branches and their constant values are left alone.
-            if "rst_ni" in code:
+            # Reset branches and their constant values are left alone. The reset port
+            # of the module header is no branch.
+            if in_logic and "rst_ni" in code:
                 in_reset = True
                 reset_depth = depth
                 continue
@@ -163,6 +192,8 @@ def candidates(units=None):
             if SKIP_LINE.match(code) and not re.match(r"\s*(else\s+)?if\b|\s*assign\b", code):
                 continue
             if not code.rstrip().endswith((";", "begin", ")")) or not mutations(code):
+                continue
+            if spans and not any(first <= number <= last for first, last in spans[path.resolve()]):
                 continue
             row = (unit, str(path.relative_to(ROOT)), number, code)
             if in_logic and CONTROL_WORDS.search(code):
@@ -192,8 +223,12 @@ def shuf_pick(rows, count, seed):
 
 
 def catching_test(unit):
+    if unit in SHARED_TESTS:
+        return SHARED_TESTS[unit]
     tests = sorted((ROOT / "dv/unit" / unit).glob("*.f")) if (ROOT / "dv/unit" / unit).is_dir() else []
     tests = [t for t in tests if "--top-module" in t.read_text()]
+    # The FFT lane tests share the range FFT's folder but not its top
+    tests = [t for t in tests if t.stem.startswith(unit)] or tests
     return str(tests[0].relative_to(ROOT)) if tests else "-"
 
 
@@ -218,14 +253,17 @@ def write_table(rows):
             table.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def draw(count, units=None):
+def draw(count, units=None, files=None):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
-    control, datapath = candidates(units)
+    control, datapath = candidates(units, files)
     control = [row for row in control if (row[1], row[2]) not in taken]
     datapath = [row for row in datapath if (row[1], row[2]) not in taken]
     seed = SEED + len(rows)
-    picked = shuf_pick(control, count // 2, seed) + shuf_pick(datapath, count - count // 2, seed + 1)
+    # Half control lines, the other pool making up for a short one
+    data_count = min(count - min(count // 2, len(control)), len(datapath))
+    control_count = min(count - data_count, len(control))
+    picked = shuf_pick(control, control_count, seed) + shuf_pick(datapath, data_count, seed + 1)
     chooser = random.Random(seed)
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for unit, file, line, code in picked:
@@ -239,7 +277,25 @@ def draw(count, units=None):
 
 
 # RUN
-def run_one(row):
+# Mutant models are short-lived, so they are compiled at -O0 and split into one object per
+# generated file. Through ccache every unmutated file of a model then reuses the object of
+# the first row that ran the same test, and only the files that hold the mutated module
+# are compiled again. MUTANT_OPT=1 builds them as the test step does.
+FAST_FLAGS = "-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=1"
+# A hung mutant that the testbench's cycle watchdog misses ends here, as a time-out
+TIMEOUT = 900
+
+
+def cpu_seconds(path):
+    try:
+        wall, user, system = path.read_text().split()
+        return float(user) + float(system)
+    except (OSError, ValueError):
+        return 0.0
+
+
+def run_one(row, test=None):
+    test = test or row["test"]
     tree = WORK / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", tree / "rtl")
@@ -247,18 +303,34 @@ def run_one(row):
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        return row, "line gone"
-    if row["test"] == "-":
-        return row, "no test"
+        return row, "line gone", 0.0
+    if test == "-":
+        return row, "no test", 0.0
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines))
     env = dict(os.environ, RTL_ROOT=str((tree / "rtl").relative_to(ROOT)),
-               BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1")
-    result = subprocess.run(["scripts/run_test.sh", row["test"]], cwd=ROOT, env=env,
-                            capture_output=True, text=True)
-    (tree / "run.log").write_text(result.stdout + result.stderr)
-    return row, {0: "survived", 1: "killed", 2: "build error"}.get(result.returncode, "killed")
+               BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1",
+               TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", str(TIMEOUT)))
+    if os.environ.get("MUTANT_OPT") != "1":
+        env["SIM_FLAGS"] = (env.get("SIM_FLAGS", "") + " " + FAST_FLAGS).strip()
+    times = tree / "run.time"
+    result = subprocess.run(
+        ["bash", "-c", 'TIMEFORMAT="%R %U %S"; { time scripts/run_test.sh "$1"; } 2>"$2"',
+         "_", test, str(times)], cwd=ROOT, env=env, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    (tree / "run.log").write_text(log)
+    cpu = cpu_seconds(times)
+    if result.returncode == 0:
+        return row, "survived", cpu
+    if result.returncode == 2:
+        return row, "build error", cpu
+    # A wall-clock time-out or a failed stimulus generator says nothing about the fault.
+    if "simulation exit 124" in log:
+        return row, "time-out", cpu
+    if "pre command failed" in log:
+        return row, "pre error", cpu
+    return row, "killed", cpu
 
 
 def read_survivors():
@@ -279,28 +351,44 @@ def read_survivors():
     return listed
 
 
-def run(units):
+def run(units, ids=None, test=None):
     listed = read_survivors()
-    rows = [row for row in read_table() if units is None or row["unit"] in units]
+    rows = [row for row in read_table() if (units is None or row["unit"] in units) and
+            (ids is None or row["id"] in ids)]
     if not rows:
         print("mutants: no row selected")
         return 0
     jobs = int(os.environ.get("MUTANT_JOBS", len(os.sched_getaffinity(0))))
+    # Rows of one test run in turn, so that each row finds the objects of the last one cached.
+    groups = {}
+    for row in rows:
+        groups.setdefault(test or row["test"], []).append(row)
+
+    def run_group(group):
+        return [run_one(row, test) for row in group]
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results = [result for group in pool.map(run_group, groups.values()) for result in group]
+    results.sort(key=lambda result: int(result[0]["id"]))
     tally = {}
     failed = False
-    for row, outcome in results:
-        if outcome == "survived" and row["id"] in listed:
+    total = 0.0
+    for row, outcome, cpu in results:
+        total += cpu
+        if test:
+            pass
+        elif outcome == "survived" and row["id"] in listed:
             outcome = listed[row["id"]][0]
         elif outcome == "killed" and row["id"] in listed:
             print(f"mutants: row {row['id']} is killed now, remove it from {SURVIVORS.name}")
             failed = True
-        elif outcome != "killed":
+        if outcome not in ("killed", "waived", "proved", "open"):
             failed = True
         tally[outcome] = tally.get(outcome, 0) + 1
-        print(f"{outcome:12} {row['id']:>3} {row['file']}:{row['line']}  {row['test']}")
-    print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())))
+        print(f"{outcome:12} {row['id']:>3} {row['file']}:{row['line']}  {test or row['test']}  "
+              f"{cpu:.1f} s")
+    print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())) +
+          f", {total:.0f} CPU s for {len(results)} rows")
     return 1 if failed else 0
 
 
@@ -310,13 +398,17 @@ def main():
     draw_parser = commands.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--unit", "--units", dest="units", nargs="*", action="extend")
+    draw_parser.add_argument("--file", "--files", dest="files", nargs="*", action="extend",
+                             help="draw only from these files, each optionally file:first-last")
     run_parser = commands.add_parser("run", help="apply each row to a copy of rtl/ and run its test")
     run_parser.add_argument("--unit", "--units", dest="units", nargs="*", action="extend")
+    run_parser.add_argument("--id", "--ids", dest="ids", nargs="*", action="extend")
+    run_parser.add_argument("--test", help="run the selected rows against this test instead")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.units)
+        draw(args.count, args.units, args.files)
         return 0
-    return run(args.units)
+    return run(args.units, args.ids, args.test)
 
 
 if __name__ == "__main__":
