@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import queue
 import random
 import re
 import shutil
@@ -277,11 +278,13 @@ def draw(count, units=None, files=None):
 
 
 # RUN
-# Mutant models are short-lived, so they are compiled at -O0 and split into one object per
-# generated file. Through ccache every unmutated file of a model then reuses the object of
-# the first row that ran the same test, and only the files that hold the mutated module
-# are compiled again. MUTANT_OPT=1 builds them as the test step does.
-FAST_FLAGS = "-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=1"
+# Mutant models are short-lived, so they are compiled at -O0, without module inlining and one
+# object per generated file. Rows of one model run in turn in one slot folder, so that their
+# file names, which Verilator writes into the assertion messages, stay the same. ccache then
+# takes every unmutated module's object from the row before, and only the mutated module is
+# compiled again. MUTANT_OPT=1 builds them as the test step does.
+FAST_FLAGS = ("-fno-inline -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 "
+              "-MAKEFLAGS VM_PARALLEL_BUILDS=1")
 # A hung mutant that the testbench's cycle watchdog misses ends here, as a time-out
 TIMEOUT = 900
 
@@ -294,10 +297,14 @@ def cpu_seconds(path):
         return 0.0
 
 
-def run_one(row, test=None):
+def run_one(row, test=None, slot="slot0"):
     test = test or row["test"]
-    tree = WORK / row["id"]
-    shutil.rmtree(tree, ignore_errors=True)
+    tree = WORK / slot
+    logs = WORK / row["id"]
+    shutil.rmtree(tree / "rtl", ignore_errors=True)
+    shutil.rmtree(tree / "test", ignore_errors=True)
+    shutil.rmtree(logs, ignore_errors=True)
+    logs.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", tree / "rtl")
     target = tree / row["file"]
     lines = target.read_text().split("\n")
@@ -314,12 +321,14 @@ def run_one(row, test=None):
                TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", str(TIMEOUT)))
     if os.environ.get("MUTANT_OPT") != "1":
         env["SIM_FLAGS"] = (env.get("SIM_FLAGS", "") + " " + FAST_FLAGS).strip()
-    times = tree / "run.time"
+    times = logs / "run.time"
     result = subprocess.run(
         ["bash", "-c", 'TIMEFORMAT="%R %U %S"; { time scripts/run_test.sh "$1"; } 2>"$2"',
          "_", test, str(times)], cwd=ROOT, env=env, capture_output=True, text=True)
     log = result.stdout + result.stderr
-    (tree / "run.log").write_text(log)
+    (logs / "run.log").write_text(log)
+    for kept in (tree / "test" / Path(test).stem).glob("*.log"):
+        shutil.copy(kept, logs / kept.name)
     cpu = cpu_seconds(times)
     if result.returncode == 0:
         return row, "survived", cpu
@@ -331,6 +340,14 @@ def run_one(row, test=None):
     if "pre command failed" in log:
         return row, "pre error", cpu
     return row, "killed", cpu
+
+
+def model_of(test):
+    """Tests with the same build and the same list body share one model."""
+    text = (ROOT / test).read_text() if (ROOT / test).is_file() else test
+    build = re.findall(r"^\s*//\s*build:\s*(\S+)", text, re.M)
+    body = [line for line in text.splitlines() if not re.match(r"\s*//", line)]
+    return (build[0] if build else "default", "\n".join(body))
 
 
 def read_survivors():
@@ -359,13 +376,20 @@ def run(units, ids=None, test=None):
         print("mutants: no row selected")
         return 0
     jobs = int(os.environ.get("MUTANT_JOBS", len(os.sched_getaffinity(0))))
-    # Rows of one test run in turn, so that each row finds the objects of the last one cached.
+    # Rows of one model run in turn in one slot, which the model's tests share
     groups = {}
     for row in rows:
-        groups.setdefault(test or row["test"], []).append(row)
+        groups.setdefault(model_of(test or row["test"]), []).append(row)
+    slots = queue.Queue()
+    for number in range(jobs):
+        slots.put(f"slot{number}")
 
     def run_group(group):
-        return [run_one(row, test) for row in group]
+        slot = slots.get()
+        try:
+            return [run_one(row, test, slot) for row in group]
+        finally:
+            slots.put(slot)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = [result for group in pool.map(run_group, groups.values()) for result in group]
@@ -385,8 +409,11 @@ def run(units, ids=None, test=None):
         if outcome not in ("killed", "waived", "proved", "open"):
             failed = True
         tally[outcome] = tally.get(outcome, 0) + 1
+        simulated = re.findall(r"Verilator: cpu ([0-9.]+) s", (WORK / row["id"] / "sim.log").read_text()
+                               if (WORK / row["id"] / "sim.log").is_file() else "")
+        simulated = f", sim {float(simulated[-1]):.1f} s" if simulated else ""
         print(f"{outcome:12} {row['id']:>3} {row['file']}:{row['line']}  {test or row['test']}  "
-              f"{cpu:.1f} s")
+              f"{cpu:.1f} s{simulated}")
     print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(tally.items())) +
           f", {total:.0f} CPU s for {len(results)} rows")
     return 1 if failed else 0

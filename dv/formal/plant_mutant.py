@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import re
 import sys
 from pathlib import Path
 
@@ -24,11 +25,11 @@ def main():
     # The copy is renamed so that a miter can hold it next to the original.
     module = Path(file).stem
     source = "\n".join(lines)
-    if f"module {module}\n" not in source:
+    header = re.compile(rf"^module {module}\b", re.M)
+    if not header.search(source):
         sys.exit(f"plant_mutant: no module {module} in {file}")
     folder.mkdir(parents=True, exist_ok=True)
-    (folder / f"{module}_mutant.sv").write_text(
-        source.replace(f"module {module}\n", f"module {module}_mutant\n", 1))
+    (folder / f"{module}_mutant.sv").write_text(header.sub(f"module {module}_mutant", source, 1))
 
 
 if __name__ == "__main__":

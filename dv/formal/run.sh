@@ -6,7 +6,7 @@ out="$root/build/formal"
 cd "$root" || exit 1
 
 # TOOLS
-for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
+for tool in sby eqy yosys yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: $tool not found"
     exit 1
@@ -30,17 +30,23 @@ proofs=(
   "cube_writer cover 40"
   "doppler_fill prove unbounded(k=2)"
   "doppler_fill cover 16"
+  "det_list_mutant eqy equivalent"
+  "fft_stage_mutant eqy equivalent"
+  "ram_1p_mutant eqy equivalent"
+  "secded_dec_mutant eqy equivalent"
 )
 
 mkdir -p "$out"
 
 # MUTANT COPIES
-# A miter that proves a surviving mutant equivalent reads a renamed copy of
-# its module with the mutant planted.
-if ! python3 dv/formal/plant_mutant.py 33 "$out/mutants"; then
-  echo "formal: cannot plant mutant 33"
-  exit 1
-fi
+# A miter or an eqy run that proves a surviving mutant equivalent reads a
+# renamed copy of its module with the mutant planted.
+for row in 33 44 54 65 84; do
+  if ! python3 dv/formal/plant_mutant.py "$row" "$out/mutants"; then
+    echo "formal: cannot plant mutant $row"
+    exit 1
+  fi
+done
 
 start=$SECONDS
 
@@ -48,7 +54,12 @@ prove() {
   local name=$1 task=$2
   local work="$out/${name}_$task"
   local began=$SECONDS
-  sby -f -d "$work" "dv/formal/$name.sby" "$task" >"$work.log" 2>&1
+  if [ "$task" = eqy ]; then
+    TMPDIR=/tmp eqy -j 1 -f -d "$work" "dv/formal/$name.eqy" >"$work.log" 2>&1 &&
+      echo PASS >"$work/status"
+  else
+    sby -f -d "$work" "dv/formal/$name.sby" "$task" >"$work.log" 2>&1
+  fi
   echo $((SECONDS - began)) >"$work.seconds"
 }
 
