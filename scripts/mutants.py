@@ -285,6 +285,11 @@ def draw(count, units=None, files=None):
 # compiled again. MUTANT_OPT=1 builds them as the test step does.
 FAST_FLAGS = ("-fno-inline -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 "
               "-MAKEFLAGS VM_PARALLEL_BUILDS=1")
+# These tests simulate for minutes at -O0, so their models keep the test step's -O1
+LONG_TESTS = {"dv/unit/cfar/cfar_modes.f", "dv/unit/cfar/cfar_modes_list64.f",
+              "dv/unit/cfar/cfar_list.f", "dv/unit/cfar/cfar_list_depth64.f",
+              "dv/unit/ingress/ingress_framing.f"}
+LONG_FLAGS = "-fno-inline -MAKEFLAGS VM_PARALLEL_BUILDS=1"
 # A hung mutant that the testbench's cycle watchdog misses ends here, as a time-out
 TIMEOUT = 900
 
@@ -320,7 +325,8 @@ def run_one(row, test=None, slot="slot0"):
                BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1",
                TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", str(TIMEOUT)))
     if os.environ.get("MUTANT_OPT") != "1":
-        env["SIM_FLAGS"] = (env.get("SIM_FLAGS", "") + " " + FAST_FLAGS).strip()
+        flags = LONG_FLAGS if test in LONG_TESTS else FAST_FLAGS
+        env["SIM_FLAGS"] = (env.get("SIM_FLAGS", "") + " " + flags).strip()
     times = logs / "run.time"
     result = subprocess.run(
         ["bash", "-c", 'TIMEFORMAT="%R %U %S"; { time scripts/run_test.sh "$1"; } 2>"$2"',

@@ -30,6 +30,7 @@ proofs=(
   "cube_writer cover 40"
   "doppler_fill prove unbounded(k=2)"
   "doppler_fill cover 16"
+  "cmul_mutant eqy equivalent"
   "det_list_mutant eqy equivalent"
   "fft_stage_mutant eqy equivalent"
   "ram_1p_mutant eqy equivalent"
@@ -41,7 +42,7 @@ mkdir -p "$out"
 # MUTANT COPIES
 # A miter or an eqy run that proves a surviving mutant equivalent reads a
 # renamed copy of its module with the mutant planted.
-for row in 33 44 54 65 84; do
+for row in 33 44 48 54 65 84; do
   if ! python3 dv/formal/plant_mutant.py "$row" "$out/mutants"; then
     echo "formal: cannot plant mutant $row"
     exit 1
