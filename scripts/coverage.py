@@ -11,7 +11,22 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TARGET = 90.0
 COVER_LIST = "dv/cover/sgr_cover.f"
-SIM_FLAGS = f"--coverage-line --coverage-user -f {COVER_LIST}"
+
+# BUILD OPTIONS
+# Coverage models are compiled file by file. In the one-file build that
+# scripts/run_test.sh asks for, the cold code is compiled at -O1 with the rest,
+# and the function that registers every coverage point then takes most of a
+# top-level model's build.
+SIM_FLAGS = f"--coverage-line --coverage-user -f {COVER_LIST} -MAKEFLAGS VM_PARALLEL_BUILDS=1"
+
+# Bodies of the generated table functions and the testbenches are not
+# instrumented. Which table entries a test reads depends on its transform sizes
+# and taper lengths, not on any logic, and the figures count rtl/ only.
+TABLES = {
+    "sgr_fft_twiddle_rom.sv": "sine",
+    "sgr_repair_taper_rom.sv": "taper_gain",
+}
+TESTBENCH = ["dv/top/*", "dv/common/*", "dv/unit/*"]
 
 # UNITS
 # The first pattern that matches an rtl/ file name picks its unit.
@@ -38,6 +53,20 @@ def unit_of(path):
         if re.match(pattern, name):
             return unit
     return "other"
+
+
+def exclusions(path):
+    """Verilator configuration that leaves the tables and testbenches out."""
+    lines = ["`verilator_config"]
+    for name, function in TABLES.items():
+        text = (ROOT / "rtl" / name).read_text().splitlines()
+        first = next(
+            n for n, line in enumerate(text, 1) if re.search(rf"\bfunction\b.*\b{function}\(", line)
+        )
+        last = next(n for n, line in enumerate(text, 1) if n > first and "endfunction" in line)
+        lines.append(f'coverage_off -file "*{name}" -lines {first + 1}-{last - 1}')
+    lines += [f'coverage_off -file "{pattern}"' for pattern in TESTBENCH]
+    path.write_text("\n".join(lines) + "\n")
 
 
 # DATA FILES
@@ -129,18 +158,26 @@ def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point figures")
     parser.add_argument("tests", nargs="*", help="test lists, every test of make test if none")
     parser.add_argument("--report", action="store_true", help="report the data of the last run")
+    parser.add_argument(
+        "--keep", action="store_true", help="keep the data and models of the last run and add to them"
+    )
     args = parser.parse_args()
 
     os.chdir(ROOT)
     build_root = pathlib.Path(os.environ.get("BUILD_ROOT", "build/coverage"))
-    env = dict(os.environ, BUILD_ROOT=str(build_root), SIM_FLAGS=SIM_FLAGS)
+    excluded = build_root / "excluded.vlt"
+    env = dict(os.environ, BUILD_ROOT=str(build_root), SIM_FLAGS=f"{SIM_FLAGS} {excluded}")
 
     # RUN
     # The runner decides which models are current by their sources, not by
-    # SIM_FLAGS, so every run starts from an empty build root.
+    # SIM_FLAGS, so a run starts from an empty build root unless it adds to a
+    # run of this script.
     failed = False
     if not args.report:
-        subprocess.run(["rm", "-rf", str(build_root)], check=True)
+        if not (args.keep and excluded.exists()):
+            subprocess.run(["rm", "-rf", str(build_root)], check=True)
+            build_root.mkdir(parents=True)
+        exclusions(excluded)
         run = subprocess.run(["scripts/run_tests.sh", *args.tests], env=env, check=False)
         failed = run.returncode != 0
 

@@ -6,6 +6,7 @@ dv/cover/sgr_cover_cfar.sv
 dv/cover/sgr_cover_status_bit.sv
 dv/cover/sgr_cover_errors.sv
 dv/cover/sgr_cover_frames.sv
+dv/cover/sgr_cover_overlap.sv
 dv/cover/sgr_cover_abort.sv
 dv/cover/sgr_cover_ring.sv
 dv/cover/sgr_cover_list.sv

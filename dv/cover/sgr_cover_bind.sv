@@ -70,6 +70,24 @@ bind sgr_ctrl_seq sgr_cover_frames cover_frames (
   .angle_done_i   (snap_seen_q)
 );
 
+bind sgr_top sgr_cover_overlap cover_overlap (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_n),
+  .ctx_i        (ctx),
+  .slot_state_i (u_ctrl.u_seq.state_q),
+  .aborted_i    (u_ctrl.u_seq.aborted_q),
+  .gather_busy_i(!u_angle.gather_ready),
+  .gather_slot_i(u_angle.u_gather.slot_q),
+  .snap_busy_i  (u_angle.u_gather.busy_q),
+  .snap_slot_i  (u_angle.snap_slot),
+  .grid_full_i  (u_angle.grid_full),
+  .grid_slot_i  (u_angle.grid_slot),
+  .tr_full_i    (u_angle.tr_full),
+  .tr_slot_i    (u_angle.tr_slot),
+  .pw_valid_i   (u_angle.pw_valid),
+  .pw_slot_i    (u_angle.pw_slot)
+);
+
 bind sgr_ingress_frame sgr_cover_abort cover_abort (
   .clk_i               (clk_i),
   .rst_ni              (rst_ni),
@@ -189,7 +207,7 @@ bind sgr_angle sgr_cover_reset #(
 ) cover_angle_reset (
   .clk_i (clk_i),
   .rst_ni(rst_ni),
-  .busy_i(det_valid_i || rd_req_valid_o || rd_resp_valid_i || rec_valid_o)
+  .busy_i(det_valid_i || rec_valid_o || u_record.tok_out_valid || u_record.state_q != '0)
 );
 
 bind sgr_pcloud sgr_cover_reset #(
@@ -197,7 +215,7 @@ bind sgr_pcloud sgr_cover_reset #(
 ) cover_pcloud_reset (
   .clk_i (clk_i),
   .rst_ni(rst_ni),
-  .busy_i(rec_valid_i || wr_req_valid_o)
+  .busy_i(rec_valid_i || wr_req_valid_o || requests_out_q != '0)
 );
 
 bind sgr_ctrl sgr_cover_reset #(
