@@ -85,7 +85,7 @@ The leading taper needs to know, for every sample, whether one of the next ``K``
 
 The repair gain multiply comes ahead of the window multiply. The run and zeroed-sample counts are added as samples are decided, restarted with each new frame, and handed to control when the frame's last sample leaves the unit.
 
-The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-feedback stages with a trailing radix-2 stage for odd powers of two. Stages that the current size does not need are bypassed. The output leaves in bit-reversed order with its natural bin index, and the cube writer writes it straight into the tile buffer at natural order, so no reorder memory is needed.
+The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-feedback stages with a trailing radix-2 stage for odd powers of two. Stages that the current size does not need are bypassed. A lane takes a new size only once its stages are empty, because the delay lines still hold the second half of the last transform of the old size. Fill samples push it out in about ``N`` cycles of the old size, during which the repair unit and the chirp-buffer read wait. The output leaves in bit-reversed order with its natural bin index, and the cube writer writes it straight into the tile buffer at natural order, so no reorder memory is needed.
 
 A tile is ``64 / NUM_RX`` consecutive chirps, which is 256 bytes, one 8-beat burst, per range bin. While one tile fills, the other drains as ``N`` bursts. The frame is complete when its last burst's B response returns, and only then does the slot move to the back end.
 

@@ -20,8 +20,8 @@ First review
      - Top-level test of a truncated frame followed by three good frames (``dv/top/abort_then_good.f``); abort in the control and cube writer unit tests; the frame-sequencer proof of ``make formal`` includes FRONT to FREE on abort done.
    * - Port skew of up to one chirp overran a shared chirp buffer: port 3 leading port 0 by 6,500 cycles overwrote samples 0 to 36 of channels 14 and 15 before they were read.
      - high
-     - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification.
-     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). A change from ``N = 1024`` to ``N = 256`` with the last port lagging inside the limit and frame 1 granted while frame 0's last chirp is read (``dv/top/size_change_1024.f``).
+     - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification. At a change of ``N`` between frames the range FFT empties before it takes the new size, so the specification lets the read of the new frame's first chirp start up to ``D = N0 + 64`` cycles late and gives the earliest start of its chirps 1 and 2.
+     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). A change from ``N = 1024`` to ``N = 256`` with the last port lagging inside the limit, frame 1 granted while frame 0's last chirp is read and its chirp 2 started 96 cycles after the release that the size change allows (``dv/top/size_change_1024.f``).
    * - Bursts crossed 4 KiB (a snapshot at ``NUM_RX = 8`` over 0x1F80 to 0x20FF, a 24-beat row as 16 + 8, ring records).
      - high
      - The memory port splits every request at 4 KiB, each read piece with its own tag, and asserts that no AR or AW burst crosses 4 KiB. The memory model fails any crossing burst.
