@@ -20,8 +20,8 @@ First review
      - Top-level test of a truncated frame followed by three good frames (``dv/top/abort_then_good.f``); abort in the control and cube writer unit tests; the frame-sequencer proof of ``make formal`` includes FRONT to FREE on abort done.
    * - Port skew of up to one chirp overran a shared chirp buffer: port 3 leading port 0 by 6,500 cycles overwrote samples 0 to 36 of channels 14 and 15 before they were read.
      - high
-     - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification. At a change of ``N`` between frames the range FFT empties before it takes the new size, so the specification lets the read of the new frame's first chirp start up to ``D = N0 + 64`` cycles late and gives the earliest start of its chirps 1 and 2.
-     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). A change from ``N = 1024`` to ``N = 256`` with the last port lagging inside the limit, frame 1 granted while frame 0's last chirp is read and its chirp 2 started 96 cycles after the release that the size change allows (``dv/top/size_change_1024.f``).
+     - One bank per port in each half, a half released when its read ends, a chirp start into an unreleased half is an overflow. Skew limit ``2T - A - F`` stated in the specification.
+     - Ingress unit tests and top-level tests with skew just inside and just outside the limit (``dv/top/skew_inside.f``, ``dv/top/skew_outside.f``); a profile change from ``N = 128`` to ``N = 256`` with frame 0 still in the back end (``dv/top/profile_change.f``). A change from ``N = 1024`` to ``N = 256`` with the last port lagging inside the limit and frame 1 granted while frame 0's last chirp is read (``dv/top/size_change_1024.f``).
    * - Bursts crossed 4 KiB (a snapshot at ``NUM_RX = 8`` over 0x1F80 to 0x20FF, a 24-beat row as 16 + 8, ring records).
      - high
      - The memory port splits every request at 4 KiB, each read piece with its own tag, and asserts that no AR or AW burst crosses 4 KiB. The memory model fails any crossing burst.
@@ -301,3 +301,38 @@ The packed write stage and the move of the control tables' larger banks onto one
      - low
      - The notes say that table banks go to macros whatever the fill, that unused bits are summed over a row's instances, and where the four extra macros come from.
      - ``make macros`` counts 272.
+
+The top-level test of a range-size change found that a frame of ``N = 256`` after one of ``N = 1024`` is aborted by a chirp-buffer overflow while its ports stay inside the skew limit. The cause is in the range FFT, which takes a new size only once its stages are empty, so the read of the first chirp of the new size waits about ``N0`` cycles (1,058 cycles measured at ``N0 = 1024``) and its half is released that much later. A rule was proposed for the specification: the new frame's chirp 1 no earlier than ``F0`` and its chirp 2 no earlier than ``F0 + D + F1`` cycles after the old frame's last chirp is complete, with ``D = N0 + 64``. A reviewer who saw only the requirements and the proposed text worked cases through it and showed that it still lets a conforming stream overflow, so the rule was not taken into the specification and the test stays a known failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - A short last chirp in the old frame (``NUM_RX = 16``, 512 to 256, every port closing chirp ``g`` on beat 31) moves the completion point earlier but not the read of that chirp, so a new chirp 1 placed by the rule lands 1,210 cycles before its half is released.
+     - medium
+     - None yet. The reviewer proposes anchoring the rule to the old frame's chirp grid (chirp 0 no earlier than ``S + T0``, chirp 1 than ``S + 2 T0``, chirp 2 than ``S + 2 T0 + D + F1``, with ``S`` the first beat of the old last chirp on the earliest port).
+     - None.
+   * - Nothing bounds the new frame's chirp 0. A port that has finished the old frame may start the next one while a lagging port still fills the old frame's last chirp, and the new chirp 0 overflows the half of the old chirp ``g - 1`` (``NUM_RX = 16``, 128 to 1024, port 3 lagging 1,500 cycles). This holds without a size change too, and the specification does not say which of the two open frames an overflow aborts.
+     - medium
+     - None yet.
+     - None.
+   * - After two size changes in a row at one beat per cycle the backlog of the first change never drains, and the second change's chirp 1 lands 2,048 cycles early.
+     - low
+     - None yet. Transceivers at 40 Msps drain the backlog, because ``A = 9 N`` exceeds ``F``.
+     - None.
+   * - Chirp 3 and later can overflow where ``T < F``, which the skew limit does not exclude (``NUM_RX = 16``, one beat per cycle, 128 to 512, ``T1 = 2,400``).
+     - low
+     - None yet. The specification should state ``T >= F`` beside the skew limit.
+     - None.
+   * - The architecture notes say that the read waits while fill samples push the old transform out, and the proposed rule assumes the fill starts when the old frame's last read ends. The two readings differ by up to 960 cycles at 1024 to 128.
+     - medium
+     - None yet. The notes must say when the lanes are flushed.
+     - None.
+   * - The first N0 = 1024 was the only size measured. ``D = N0 + 64`` for smaller ``N0`` rests on reading the RTL.
+     - low
+     - None yet.
+     - ``dv/top/size_change_1024.f`` for ``N0 = 1024``, failing as listed.

@@ -133,8 +133,6 @@ The first frame-start beat on any port, while no frame is open, asks the frame s
 
 The chirp buffer holds two chirps, one half each, with one bank per port. Chirp ``c`` is written to half ``c mod 2`` (counted across frames). A half is released when the repair unit has read the whole chirp out of it. A chirp start into a half that has not been released is an overflow: the open frame is aborted. The tolerated skew between ports is therefore ``2T - A - F`` cycles, with ``T`` the chirp period, ``A`` the ``N`` cycles of sampling and ``F = N * NUM_RX / 2`` the read time. At the full profile (``N = 512``, 20 us chirps at 360 MHz) that is 14,400 - 512 - 4,096 cycles when ports deliver one beat per cycle. Transceivers at 40 Msps deliver a beat every 9 cycles, so ``A`` is 4,608 and the skew limit 5,696 cycles.
 
-The range FFT takes a chirp of a new size only after the last chirp of the old size has left its stages. When ``N`` changes between frames from ``N0`` to ``N1``, the read of the new frame's first chirp can therefore start up to ``D = N0 + 64`` cycles after the read of the old frame's last chirp has ended, and its half is released that much later. Counted from the cycle in which the old frame's last chirp is complete, no port may start the new frame's chirp 1 earlier than ``F0`` cycles and its chirp 2 earlier than ``F0 + D + F1`` cycles, where ``F0`` and ``F1`` are the read times of the two sizes. The skew limit ``2T - A - F`` still applies within each frame. Between frames of one size the FFT does not wait, and the skew limit is the only condition. For example, at ``NUM_RX = 8`` a frame of ``N = 256`` after one of ``N = 1024`` may start its chirp 2 no earlier than 4,096 + 1,088 + 1,024 = 6,208 cycles after the old frame's last chirp is complete.
-
 A sample whose I or Q (or both) is full scale (-32768 or 32767) counts one ADC saturation for its channel. Only samples stored into a chirp count, including those of a chirp later zeroed for a slot error. The counts of the last received frame are readable in ``ADC_SAT[x]``, saturating at 0xFFFF. Their exact total, saturating at ``2^32 - 1``, goes into the frame header, and a total above zero sets ``adc_saturation``.
 
 Profile and frame sequencing

@@ -98,10 +98,9 @@
   // RANGE SIZE CHANGE
   // Frame 0 (N = 1024) is followed by frame 1 (N = 256) from the other table banks. The last port
   // lags the others by SIZE_MARGIN cycles less than the skew limit of either frame. Every port
-  // keeps its lag across the frame boundary, as one delayed stream would. Frame 1 starts so that
-  // its chirp 2 meets the half of its chirp 0 SIZE_MARGIN cycles after the latest release that a
-  // size change allows, F0 + D + F1 after frame 0's last chirp is complete. Frame 1 is then
-  // granted while frame 0's last chirp is still being read.
+  // keeps its lag across the frame boundary, as one delayed stream would, and frame 1 starts so
+  // that its chirp 1 meets the half of frame 0's last chirp SIZE_MARGIN cycles after the half has
+  // been read out. Frame 1 is then granted while that chirp is still being read.
   localparam int unsigned SIZE_MARGIN = 96;
   localparam int unsigned SIZE_CHIRPS = NUM_TX * 32;
 
@@ -138,8 +137,6 @@
     int unsigned period_long = chirp_period_for(10);
     int unsigned period_short = chirp_period_for(8);
     int unsigned read_long = (NUM_RX << 10) / 2;
-    int unsigned read_short = (NUM_RX << 8) / 2;
-    int unsigned drain = (1 << 10) + 64;  // D after a chirp of N = 1024
     int unsigned limit = (skew_limit(10) < skew_limit(8)) ? skew_limit(10) : skew_limit(8);
     int unsigned lag = limit - SIZE_MARGIN;
     int unsigned boundary = SIZE_MARGIN;
@@ -148,17 +145,10 @@
     longint unsigned read_done;
     longint unsigned request;
     longint unsigned refill;
-    longint unsigned first_done;
-    longint unsigned reuse;
     if (NUM_PORTS < 2) $fatal(1, "TEST FAILED the size change needs two ports for the lag");
-    if (2 * period_short > lag + (beat_interval << 10) + read_long + drain + read_short) begin
-      $fatal(1, "TEST FAILED the chirp timing leaves no frame boundary");
-    end
     // +boundary_margin widens the frame boundary alone
     void'($value$plusargs("boundary_margin=%d", boundary));
-    spacing = lag + (beat_interval << 10) + read_long + drain + read_short - 2 * period_short +
-        boundary;
-    if (drain + read_short < period_short) spacing = spacing + period_short - drain - read_short;
+    spacing = lag + (beat_interval << 10) + read_long - period_short + boundary;
 
     // bank 0 for N 1024, bank 1 for N 256
     program_tables(0, 10, 5);
@@ -196,7 +186,7 @@
     closed = 0;
     request = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!size_chirp_last[p].exists(SIZE_CHIRPS - 1) || !size_chirp_start[p].exists(SIZE_CHIRPS + 2))
+      if (!size_chirp_last[p].exists(SIZE_CHIRPS - 1) || !size_chirp_start[p].exists(SIZE_CHIRPS + 1))
       begin
         fail($sformatf("port %0d: chirps around the frame boundary not seen", p));
         return;
@@ -208,8 +198,6 @@
     end
     read_done = closed + longint'(read_long);
     refill = size_chirp_start[0][SIZE_CHIRPS+1];
-    first_done = read_done + longint'(drain) + longint'(read_short);
-    reuse = size_chirp_start[0][SIZE_CHIRPS+2];
     $display("figure lag %0d cycles in frame 0 and %0d in frame 1, skew limit %0d",
              size_chirp_start[NUM_PORTS-1][0] - size_chirp_start[0][0],
              size_chirp_start[NUM_PORTS-1][SIZE_CHIRPS] - size_chirp_start[0][SIZE_CHIRPS], limit);
@@ -220,10 +208,6 @@
         size_chirp_start[NUM_PORTS-1][0] - size_chirp_start[0][0] != longint'(lag)) begin
       fail("the last port did not lag by the intended skew in both frames");
     end
-    $display("figure frame 1 chirp 0 read out by %0d with the size change, %s", first_done,
-             $sformatf("its chirp 2 starts in %0d (%0d after)", reuse,
-                       longint'(reuse) - longint'(first_done)));
     if (request >= read_done) fail("frame 1 was requested after frame 0's last chirp was read out");
     if (refill <= read_done) fail("frame 1 chirp 1 starts before frame 0's last chirp is read out");
-    if (reuse <= first_done) fail("frame 1 chirp 2 starts before the size change allows");
   endtask
