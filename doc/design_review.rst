@@ -44,8 +44,8 @@ First review
      - Top-level test with delayed B responses on the Doppler ID and slot reuse (``dv/top/slow_doppler_b.f``), with a five-cell Doppler window and no range test; release conditions in the control unit test and the frame-sequencer proof.
    * - The shadow profile could latch half an update (``L = 256`` with a 128-entry window).
      - medium
-     - Staging set and commit bit; a frame request latches only the committed set; a commit in the same cycle gives the old set.
-     - Control unit test of a commit racing a frame request in the same cycle and one cycle either side; the same three cases at the top level, with the offset checked at the ports (``dv/top/commit_before_request.f``, ``dv/top/commit_with_request.f``, ``dv/top/commit_after_request.f``).
+     - Staging set and commit bit; a frame request latches only the committed set as it stood in the cycle of the first frame-start beat, two cycles before the request reaches the sequencer, so a commit in the beat's cycle or later gives the old set.
+     - Control unit test of a commit from two cycles before the beat to one cycle after the request, with the profile check; the beat, the cycle after it and the cycle before it at the top level, with the offset checked at the ports (``dv/top/commit_before_request.f``, ``dv/top/commit_with_request.f``, ``dv/top/commit_after_request.f``).
    * - A ring smaller than one worst-case frame deadlocked for good.
      - medium
      - A ring smaller than a header plus ``2 * LIST_DEPTH`` records is refused by the region check.

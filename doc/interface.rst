@@ -138,7 +138,7 @@ A sample whose I or Q (or both) is full scale (-32768 or 32767) counts one ADC s
 Profile and frame sequencing
 ----------------------------
 
-Software writes the profile into a staging set of registers and then writes ``CTRL.COMMIT``, which copies the whole set into the committed profile in one cycle. A frame request latches the committed profile into the frame context of the slot it takes. A commit in the same cycle as a frame request gives that frame the previous committed set. Every unit reads the context of its frame's slot, so a profile change never reaches a frame in flight.
+Software writes the profile into a staging set of registers and then writes ``CTRL.COMMIT``, which copies the whole set into the committed profile in one cycle, the access cycle of the write. A read of the committed profile in any later access returns the new set. A frame request latches the committed profile into the frame context of the slot it takes. The set a frame gets is the committed profile as it stood in the cycle of the frame's first accepted frame-start beat, so a commit in that cycle or in any later cycle gives the frame the previous committed set. Every unit reads the context of its frame's slot, so a profile change never reaches a frame in flight.
 
 The DRAM regions are held in registers outside the profile (see register map). They can be written only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and a write at any other time is refused with ``PSLVERR``.
 
@@ -146,7 +146,7 @@ A frame request is granted when all of the following hold, and is refused otherw
 
 - ``CTRL.ENABLE`` is 1;
 - a cube slot is FREE (slot 0 is taken first when both are FREE);
-- the committed profile is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3, and with ``cfar_range_en`` set also ``cfar_tr >= 1`` and ``1 <= cfar_os_k <= 2*cfar_tr``;
+- the committed profile that the frame gets is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3, and with ``cfar_range_en`` set also ``cfar_tr >= 1`` and ``1 <= cfar_os_k <= 2*cfar_tr``;
 - the regions are valid: every base 4 KiB aligned, ``CUBE_SIZE`` and ``POWER_SIZE`` multiples of 4 KiB, ``RING_SIZE`` a multiple of 32 bytes with ``RING_SIZE >= 32 + 2 * LIST_DEPTH * 16``, ``N * L * NUM_VCH * 4 <= CUBE_SIZE``, ``N * L * 4 <= POWER_SIZE``, and no two of the five regions (cube 0, cube 1, power 0, power 1, ring, each from its base over its size) overlapping.
 
 A refused frame is counted in ``FRAMES_DROPPED``, sets ``IRQ_STATUS.FRAME_DROPPED`` and the reason bit in ``ERR_STATUS``, and takes no slot and no frame number. A granted frame gets the next frame number (the first frame after reset is 0, 16 bits, wrapping) and its slot goes from FREE to FRONT.
@@ -978,8 +978,8 @@ Where requests meet
      - outcome
    * - APB write to a table bank that a FRONT or BACK slot selects
      - refused with ``PSLVERR``, table unchanged
-   * - ``CTRL.COMMIT`` in the same cycle as a frame request
-     - the frame gets the previous committed profile
+   * - ``CTRL.COMMIT`` in or after the cycle of a frame's first accepted frame-start beat
+     - the frame gets the previous committed profile, and it is checked for the grant, while a read of the committed profile returns the new set
    * - frame starts on two ports in the same cycle
      - one frame request
    * - watermark update against an angle snapshot read of the same plane

@@ -111,9 +111,7 @@ module sgr_ctrl
 
   // CONFIGURATION
   logic        enable;
-  logic        commit;
   logic        config_valid;
-  profile_t    staging;
   profile_t    committed;
   addr_t [1:0] cube_base;
   logic [31:0] cube_size;
@@ -182,8 +180,8 @@ module sgr_ctrl
     .pready_o         (pready_o),
     .pslverr_o        (pslverr_o),
     .enable_o         (enable),
-    .commit_o         (commit),
-    .staging_o        (staging),
+    .commit_o         (),
+    .staging_o        (),
     .committed_o      (committed),
     .cube_base_o      (cube_base),
     .cube_size_o      (cube_size),
@@ -313,13 +311,32 @@ module sgr_ctrl
     .slot_runs_o         (slot_runs_o)
   );
 
+  // FRAME PROFILE
+  // A frame request reaches the sequencer FRAME_REQ_LATENCY cycles after its
+  // first frame-start beat, so the sequencer and the profile check take the
+  // committed profile from that many cycles back. A commit in or after the
+  // beat's cycle then misses the frame, while the readback shows it at once.
+  profile_t [FRAME_REQ_LATENCY-1:0] history_q;
+  profile_t [  FRAME_REQ_LATENCY:0] history;
+  profile_t                         frame_committed;
+  profile_t                         frame_committed_next;
+
+  assign history              = {history_q, committed};
+  assign frame_committed      = history[FRAME_REQ_LATENCY];
+  assign frame_committed_next = history[FRAME_REQ_LATENCY-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else begin
+      history_q <= history[FRAME_REQ_LATENCY-1:0];
+    end
+  end
+
   sgr_ctrl_check u_check (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .commit_i          (commit),
-    .staging_i         (staging),
-    .committed_n_log2_i(committed.n_log2),
-    .committed_l_log2_i(committed.l_log2),
+    .profile_next_i    (frame_committed_next),
     .cube_base_i       (cube_base),
     .cube_size_i       (cube_size),
     .power_base_i      (power_base),
@@ -334,7 +351,7 @@ module sgr_ctrl
     .rst_ni            (rst_ni),
     .enable_i          (enable),
     .config_valid_i    (config_valid),
-    .committed_i       (committed),
+    .committed_i       (frame_committed),
     .cube_base_i       (cube_base),
     .power_base_i      (power_base),
     .frame_start_i     (frame_start_i),
@@ -413,6 +430,8 @@ module sgr_ctrl
   assign regions = {cube_base, cube_size, power_base, power_size, ring_base_o, ring_size_o};
 
   `SGR_ASSERT(regions_settled, frame_grant_o |-> $stable(regions) && $past($stable(regions)))
+  `SGR_ASSERT(frame_profile_delayed, frame_committed == $past(committed, FRAME_REQ_LATENCY))
+  `SGR_ASSERT_INIT(request_latency_legal, FRAME_REQ_LATENCY >= 1)
   `SGR_ASSERT_KNOWN(frame_grant_known, frame_grant_o)
   `SGR_ASSERT_KNOWN(irq_known, irq_o)
 

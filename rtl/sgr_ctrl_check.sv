@@ -4,10 +4,7 @@ module sgr_ctrl_check
 (
   input  logic               clk_i,
   input  logic               rst_ni,
-  input  logic               commit_i,
-  input  profile_t           staging_i,
-  input  logic [NLOG2_W-1:0] committed_n_log2_i,
-  input  logic [NLOG2_W-1:0] committed_l_log2_i,
+  input  profile_t           profile_next_i,  // frame-side committed profile of the next cycle
   input  addr_t [1:0]        cube_base_i,
   input  logic [31:0]        cube_size_i,
   input  addr_t [1:0]        power_base_i,
@@ -71,26 +68,20 @@ module sgr_ctrl_check
   endfunction
 
   // PROFILE CHECKS
-  // The legality bit is taken from the staging set at commit, and the size
-  // fit from the committed set as it will be after this cycle, so both match
-  // the committed profile from the first cycle after a commit.
-  logic               legal_q;
-  logic               fits_q;
-  logic [NLOG2_W-1:0] n_log2_next;
-  logic [NLOG2_W-1:0] l_log2_next;
-
-  assign n_log2_next = commit_i ? staging_i.n_log2 : committed_n_log2_i;
-  assign l_log2_next = commit_i ? staging_i.l_log2 : committed_l_log2_i;
+  // Both bits are taken from the profile the sequencer will see after this
+  // cycle, so they always match the profile it sees.
+  logic legal_q;
+  logic fits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       legal_q <= 1'b0;
       fits_q  <= 1'b0;
     end else begin
-      if (commit_i) begin
-        legal_q <= profile_legal(staging_i);
-      end
-      fits_q <= profile_fits(n_log2_next, l_log2_next, cube_size_i, power_size_i);
+      legal_q <= profile_legal(profile_next_i);
+      fits_q <= profile_fits(
+          profile_next_i.n_log2, profile_next_i.l_log2, cube_size_i, power_size_i
+      );
     end
   end
 

@@ -402,6 +402,16 @@ module sgr_ingress
   assign busy_o = rec_busy || tag_valid != '0;
 
   // CHECKS
+  // The control unit takes the frame's profile from FRAME_REQ_LATENCY cycles
+  // before the request, so stages A and B must add up to exactly that.
+  logic [NUM_PORTS-1:0] start_accepted;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_start_accepted
+    assign start_accepted[p] = s_axis_tvalid_i[p] && s_axis_tready_o[p]
+                            && s_axis_tuser_i[p][TUSER_FRAME_BIT];
+  end
+
+  `SGR_ASSERT(request_latency, (b_request_q & ~$past(start_accepted, FRAME_REQ_LATENCY)) == '0)
   `SGR_ASSERT_KNOWN(frame_start_known, frame_start_o)
 
 endmodule

@@ -47,6 +47,7 @@ package sgr_pkg;
   localparam int unsigned TUSER_FRAME_BIT = 0;
   localparam int unsigned TUSER_CHIRP_BIT = 1;
   localparam int unsigned TUSER_TX_LSB = 2;
+  localparam int unsigned FRAME_REQ_LATENCY = 2;  // cycles from a frame-start beat to its request
 
   // MEMORY PORT
   localparam int unsigned NUM_WR_CLIENTS = 3;

@@ -256,27 +256,30 @@ task automatic test_regs();
 endtask
 
 // COMMIT AGAINST A FRAME REQUEST
-// The request is placed one cycle before, in, or one cycle after the access
-// cycle of the CTRL write that commits.
+// The offset is the access cycle of the CTRL write that commits less the
+// cycle of the frame-start beat that the request stands for.
 task automatic commit_race(profile_words_t staged, int offset, bit expect_grant,
                            profile_t expect_prof, string what);
   bit          granted;
   bit          slot;
   logic [15:0] number;
   profile_t    prof;
-  int unsigned request_cycle;
+  int unsigned beat_cycle;
 
   write_staging(staged);
   fork
-    apb(1'b1, CTRL, CTRL_ENABLE | CTRL_COMMIT);
     begin
-      repeat (1 + offset) next_cycle();
-      request_cycle = cycle;
+      repeat (offset + 2) next_cycle();
+      apb(1'b1, CTRL, CTRL_ENABLE | CTRL_COMMIT);
+    end
+    begin
+      repeat (3) next_cycle();
+      beat_cycle = cycle + 1;
       pulse_start(granted, slot, number, prof);
     end
   join
   check(!apb_err, {what, ": commit refused"});
-  check_eq(request_cycle + 1 - apb_done_cycle, 32'(offset), {what, ": request placement"});
+  check_eq(apb_done_cycle - beat_cycle, 32'(offset), {what, ": commit placement"});
   check_eq(granted, expect_grant, {what, ": grant"});
   if (granted) begin
     check_eq(prof, expect_prof, {what, ": profile at the request"});
@@ -305,32 +308,42 @@ task automatic test_commit_race();
   profile_words_t first;
   profile_words_t second;
   profile_words_t invalid;
+  int             request;
 
   regions = make_regions();
   first   = make_profile(7, 5, 4'h0, 1);
   second  = make_profile(8, 6, 4'hF, 2);
   invalid = make_profile(6, 6, 4'h3, 3);
+  request = FRAME_REQ_LATENCY;
 
   reset_dut();
   configure(first, regions);
 
-  // Profile latched at the request
-  races.push_back(race(second, -1, 1'b1, profile_of(first), "commit one cycle after the request"));
-  races.push_back(race(first, 0, 1'b1, profile_of(second), "commit in the request cycle"));
-  races.push_back(race(second, 1, 1'b1, profile_of(second), "commit one cycle before the request"));
-  races.push_back(race(first, 0, 1'b1, profile_of(second), "commit in the request cycle, again"));
+  // Profile as committed before the beat
+  races.push_back(race(second, request + 1, 1'b1, profile_of(first),
+                       "commit one cycle after the request"));
+  races.push_back(race(first, request, 1'b1, profile_of(second), "commit in the request cycle"));
+  races.push_back(race(second, 1, 1'b1, profile_of(first), "commit one cycle after the beat"));
+  races.push_back(race(first, 0, 1'b1, profile_of(second), "commit in the beat cycle"));
+  races.push_back(race(second, -1, 1'b1, profile_of(second), "commit one cycle before the beat"));
+  races.push_back(race(first, -2, 1'b1, profile_of(first), "commit two cycles before the beat"));
 
   // Validity follows the same set as the profile
-  races.push_back(race(invalid, 0, 1'b1, profile_of(first), "invalid commit in the request cycle"));
-  races.push_back(race(first, 0, 1'b0, profile_of(first), "valid commit over invalid, same cycle"));
-  races.push_back(race(invalid, 1, 1'b0, profile_of(invalid), "invalid commit one cycle before"));
-  races.push_back(race(first, 1, 1'b1, profile_of(first), "valid commit one cycle before"));
-  races.push_back(race(invalid, -1, 1'b1, profile_of(first), "invalid commit one cycle after"));
+  races.push_back(race(invalid, 0, 1'b1, profile_of(first), "invalid commit in the beat cycle"));
+  races.push_back(race(first, 0, 1'b0, profile_of(first), "valid commit over invalid, beat cycle"));
+  races.push_back(race(invalid, -1, 1'b0, profile_of(invalid),
+                       "invalid commit one cycle before the beat"));
+  races.push_back(race(first, -1, 1'b1, profile_of(first),
+                       "valid commit one cycle before the beat"));
+  races.push_back(race(invalid, 1, 1'b1, profile_of(first),
+                       "invalid commit one cycle after the beat"));
+  races.push_back(race(first, request, 1'b0, profile_of(first),
+                       "valid commit over invalid in the request cycle"));
   foreach (races[i]) begin
     commit_race(races[i].staged, races[i].offset, races[i].expect_grant, races[i].expect_prof,
                 races[i].name);
   end
-  read_expect(FRAMES_DROPPED, 32'd2);
+  read_expect(FRAMES_DROPPED, 32'd3);
   read_expect(ERR_STATUS, (32'(1) << ERR_INVALID) | (32'(1) << ERR_ABORT_EARLY_START));
   read_expect(FRAMES_DONE, '0);
 endtask

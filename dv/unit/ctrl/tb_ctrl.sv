@@ -403,9 +403,12 @@ module tb_ctrl;
   endtask
 
   // UNIT-SIDE EVENTS, ONE CYCLE EACH
+  // A request stands for a frame-start beat in the first cycle after the call,
+  // and comes FRAME_REQ_LATENCY cycles after it as it would from the ingress.
   task automatic pulse_start(output bit granted, output bit slot, output logic [15:0] number,
                              output profile_t prof);
       next_cycle();
+    repeat (FRAME_REQ_LATENCY) next_cycle();
     frame_start = 1'b1;
     sample();
     granted = frame_grant;
