@@ -33,7 +33,10 @@ proofs=(
   "doppler_fill cover 16"
   "doppler prove unbounded(k=1)"
   "doppler cover 24"
+  "fft_lane_scale prove unbounded(pdr)"
+  "fft_lane_scale cover 40"
   "cmul_mutant eqy equivalent"
+  "cfar_lanes_mutant eqy equivalent"
   "det_list_mutant eqy equivalent"
   "fft_stage_mutant eqy equivalent"
   "ram_1p_mutant eqy equivalent"
@@ -45,7 +48,7 @@ mkdir -p "$out"
 # MUTANT COPIES
 # A miter or an eqy run that proves a surviving mutant equivalent reads a
 # renamed copy of its module with the mutant planted.
-for row in 33 44 48 54 65 84; do
+for row in 33 44 48 54 65 79 84; do
   if ! python3 dv/formal/plant_mutant.py "$row" "$out/mutants"; then
     echo "formal: cannot plant mutant $row"
     exit 1
