@@ -7,12 +7,11 @@ Features not built
 ------------------
 
 - Coverage is not part of CI, and ``make coverage`` has not been run on the whole suite. It was run on two subsets of 35 tests in all (named in the coverage notes of the top-level testbench), where every unit reached 90% or more of its lines and branches once assertion macro lines and the entries of the two generated ROM tables were excluded, and 110 of the 132 cover points were hit. A run of the whole suite under ``make coverage`` was started and stopped after 97 minutes, with 20 top-level tests done and no unit test started, because a top-level model takes 39 to 46 minutes to build with coverage on (about 270 s without). On those 20 tests the block reached 98.1% of lines and 94.6% of branches, with ingress (84.5%), repair (87.4%) and the point-cloud writer (89.5%) below 90% of branches, and 81 of 145 cover points hit. The range256 build was not run under coverage.
-- Mutant rows exist for the units but not yet for the shared modules one by one (FFT stage, lane and delay line, complex multiplier, SECDED encoder and decoder, FIFO, skid buffer, RAM wrappers, APB block, ECC and interrupt logic, CFAR selection lanes, angle divider).
 
 Targets missed or not measured
 ------------------------------
 
-- The 360 MHz clock is not met by the whole block in ``make synth`` (data pins only, before placement). The third whole-block run, on the RTL before the packed 1R1W write stage, the registered detection-list ready, the abort reasons and the control table macros, took 2 h 36 min and gave 970,689 cells, 724,737 um2 and 268 macros. Its 3,138 failing endpoints are all in two units: the angle engine at -29,146 ps (a FIFO read pointer to the write-mask pins of a packed transpose macro) and the Doppler engine at -3,363.1 ps (the power ring's write pointer). Both are packed 1R1W write masks, which the write stage now decodes into registers, and ``make floorplan`` shows the angle engine at +603.4 ps and the Doppler power unit at +649.7 ps after it. No whole-block run has been made on that RTL. Every other unit passed in the whole-block run, the cube writer with the least margin (+354.3 ps). The two earlier runs, on older RTL, failed in CFAR, the Doppler engine, the cube writer, the detection list and the angle engine. On the final RTL ``make floorplan`` passed every unit it ran (ten units and the Doppler fill part, worst the angle engine at +603.4 ps). The Doppler compute, plane buffer and writer parts were not run again on it, and the Doppler engine as one block was not run; an earlier attempt did not finish because ABC ran past 60 minutes on its compute part alone.
+- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the commit-race and chirp-buffer fixes (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +199.6 ps in the cube writer, in 53 min. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the same netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The fixes made after the synthesis change the ingress and control units, which ``make floorplan`` has not been run on again.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,070 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
@@ -23,9 +22,9 @@ Targets missed or not measured
 Verification gaps
 -----------------
 
-- The memory-port proof in ``make formal`` is bounded at depth 20. A cover reaches 16 Doppler tags at step 25 and not 24 by step 32, so the 24-tag limit needs a depth of about 37, which does not fit the five-minute budget of a proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
-- The cube writer proofs cut away the tile buffer and tie ``abort_i`` low, so the data in each beat, aborted frames and tile ECC are not proved. The Doppler engine's plane read order and write-back addresses are checked only by a bound simulation checker, and only its fill unit is proved.
-- The read-after-handover chain has two links without a proof: the Doppler engine reading a slot only after taking its frame, and B responses returning to a write client in the order of its requests.
+- The memory-port proof in ``make formal`` is bounded at depth 20, and the check that write completions follow each client's request order at depth 14. A cover reaches 16 Doppler tags at step 25 and not 24 by step 32, so the 24-tag limit needs a depth of about 37, which does not fit the five-minute budget of a proof. An unbounded proof was tried: ``abc pdr`` ran 1,500 s of one core without a result, and k-induction (yices, k = 6) fails its step on the write-completion property within seconds, because the harness has no invariants for the write slots, order queues and B queue. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
+- The cube writer proofs cut away the tile buffer and tie ``abort_i`` low, so the data in each beat, aborted frames and tile ECC are not proved. The Doppler engine proof runs at ``NUM_RX = 4``, ``L = 32`` and ``N`` of 128 or 256, and cuts away the compute lanes, power unit, plane buffers and writer, so it sees write-back where a plane buffer is handed to the writer. The writer's burst addresses are checked only by the bound checker in the Doppler unit tests.
+- The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 20 for completions per B response, 14 for their order per client).
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is tested in the control unit test only. The top-level figure of one corrected read per injected plane buffer word follows from the rules of the ECC section, which state the chirp and tile buffer figures outright.
 - For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, so no test combines an overflow abort with repair on.
@@ -34,11 +33,19 @@ Verification gaps
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells.
 - Cover points not hit in the subsets run: unscaled chirps at ``N`` of 256, 512 and 1024, ``L = 128``, both abort reasons in one cycle, a size change before the previous frame's angle work is done (``profile_change`` grants the new frame only after frame 0's snapshots are done, so the corner of a profile change while the previous frame is still in the angle engine may not be reached), and reset during traffic in the angle engine, point-cloud writer and control unit. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
-- Tests not written: a change from ``N = 1024`` to ``N = 256`` between frames (too slow, a change from 128 to 256 is tested), and a commit racing a frame start at the top level (only the control unit test has it).
+- ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
+- The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
+- ``CTRL.ENABLE`` and the slot states are read when a frame request reaches the frame sequencer, two cycles after the frame-start beat, while the committed profile is taken as it stood at the beat. An ``ENABLE`` write or a slot release in those two cycles can change whether the frame is granted, which the specification's rule that a request is answered in the cycle of the beat does not allow for. No top-level test makes that race.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
-- The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it.
+- Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
+- The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
+- The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
+- The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with unit netlists inside the RTL of the rest of the block, for the units named in the gate-level notes. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
+- ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
 
 Weaknesses found by review or reading
