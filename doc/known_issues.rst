@@ -6,17 +6,17 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Coverage is not part of CI, and ``make coverage`` has not been run on the whole suite. It was run on two subsets of 35 tests in all (named in the coverage notes of the top-level testbench), where every unit reached 90% or more of its lines and branches once assertion macro lines and the entries of the two generated ROM tables were excluded, and 110 of the 132 cover points were hit. A run of the whole suite under ``make coverage`` was started and stopped after 97 minutes, with 20 top-level tests done and no unit test started, because a top-level model takes 39 to 46 minutes to build with coverage on (about 270 s without). On those 20 tests the block reached 98.1% of lines and 94.6% of branches, with ingress (84.5%), repair (87.4%) and the point-cloud writer (89.5%) below 90% of branches, and 81 of 145 cover points hit. The range256 build was not run under coverage.
+- Coverage is not part of CI. ``make coverage`` ran on the whole suite once, on the RTL before the frame profile taken at the frame-start beat: 126 tests passed and the three that were known failures then were skipped, in 4,237 s wall on four cores and 8,399 CPU s. Every unit reached 90% of its lines and branches (the lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%) except ``common`` at 65.7% of lines and 83.3% of branches, so the target is not met. The holes of ``common`` are the RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, so no simulation counts their lines. They need an exclusion with that reason, which has not been written. An instrumented top-level model now builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), after the coverage build was split into several files so that its cold code is compiled at ``-O0``, but an instrumented simulation takes 1.5 to 2.0 times as long. Running the suite instrumented instead of plain would take the two-core CI run to about 91 to 138 minutes, over the 60-minute limit, so CI runs the plain suite.
 
 Targets missed or not measured
 ------------------------------
 
-- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the commit-race and chirp-buffer fixes (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +199.6 ps in the cube writer, in 53 min. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the same netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The fixes made after the synthesis change the ingress and control units, which ``make floorplan`` has not been run on again.
+- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the commit-race and chirp-buffer fixes (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +199.6 ps in the cube writer, in 53 min. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the same netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The fix made after the synthesis changes the ingress and control units, and ``make floorplan`` of both on the final RTL passes with no failing endpoint (control +860.6 ps at 23,358 cells, ingress +819.3 ps at 54,240 cells).
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,070 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
+- No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
 - The default build maps to 272 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI is over its time limit on two cores. A clean clone ran ``.ci/run`` under ``taskset -c 0,1`` in 79 min 43 s with an empty ``HOME``, against the 60 minutes it must stay within (the hard limit is 120), while other jobs ran on the machine's other cores. It used 8,656 CPU seconds: the test step 6,199 (3,492 s wall), the mutants 1,706 (872 s wall), formal 529 beside elab 118 (the formal step's 367 s wall is mostly the memory-port proof on one core), and lint 98. That run had 39 mutant rows, and row 43 was drawn after it, which adds one control model build. That is 1,285 CPU seconds less than the last measurement (9,941 on four cores), after each model was compiled as one file with one build job per test, although the new top-level tests (``list_overflow_4096`` and the three ``abort_repair`` tests) added 508. What remains is mostly simulation of the design at about 30,000 cycles per CPU second (``chirp_timing`` alone is 9.1 million cycles) and one model build per mutant. No test has moved to a regression target, because each top-level test is the only one in CI of its feature and corner case, so meeting the limit needs fewer simulated cycles in the longest top-level tests or cheaper mutant builds.
+- CI is over its time limit on two cores. The final suite ran ``.ci/run`` on a clean clone with an empty ``HOME`` in 50 min 28 s on six cores of a loaded machine and used 8,304 CPU seconds: the test step 4,598 (128 tests and one known failure), formal 1,242 (24 proofs, of which the eqy proofs of the mutant rows take 575), the mutants 2,250 (93 rows), elab 130 and lint 80. By that count two idle cores need about 70 minutes, against the 60 it must stay within (the hard limit is 120). A run under ``taskset -c 0,1`` on an earlier commit of this suite took 98 min 52 s and 7,488 CPU seconds, but the machine's other jobs ran on the same two cores for its first 45 minutes, so that wall time is an upper bound. The test step's CPU fell by about 13% when short unit models were compiled at ``-O0`` and the ingress and rx4 and rx8 top-level models at ``-Og``, and a mutant row by about two thirds with ``-O0`` builds that reuse unmutated objects through ccache, but the new top-level tests (``profile_overlap``, ``e2e_reset_traffic``, the three commit tests and ``size_change_1024``, about 480 CPU seconds), 54 new mutant rows and six new proofs took the savings back. No test has moved to a regression target, because each top-level test is the only one in CI of its feature and corner case. Most of what remains is top-level simulation at about 30,000 cycles per CPU second.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
@@ -31,7 +31,7 @@ Verification gaps
 - No top-level test sets both abort reasons in one cycle, or reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). No ingress unit test makes both abort reasons happen in one cycle, and the overflow abort's stream flags are checked only at the top level.
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells.
-- Cover points not hit in the subsets run: unscaled chirps at ``N`` of 256, 512 and 1024, ``L = 128``, both abort reasons in one cycle, a size change before the previous frame's angle work is done (``profile_change`` grants the new frame only after frame 0's snapshots are done, so the corner of a profile change while the previous frame is still in the angle engine may not be reached), and reset during traffic in the angle engine, point-cloud writer and control unit. The cover modules read internal signals of four units by name.
+- Cover points not hit in the whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
@@ -43,7 +43,9 @@ Verification gaps
 - The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
-- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with unit netlists inside the RTL of the rest of the block, for the units named in the gate-level notes. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with the detection list and the control unit as netlists inside the RTL of the rest of the block. The point-cloud writer and ingress were synthesized for it but not run. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- ``make gates`` with the memory port as gates fails ``e2e_small`` at cycle 6,510 on an AXI protocol error. Verilator evaluates the ASAP7 flop models with blocking writes at the clock edge, so ``sgr_axi_mem_model`` reads the new ``AWVALID`` together with the old ``AWID``, ``AWADDR`` and ``AWLEN``. The memory-port netlist is therefore not checked by this run, and the same race may reach any RTL unit that samples a netlist's outputs.
+- ``make gates`` with the cube writer as gates fails ``e2e_small``: the range cube differs from the reference model from the first sample, and frames finish 635 to 1,631 cycles later than on the RTL. The cause is not known, so a mismatch between the cube writer's RTL and its netlist is not ruled out.
 - The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
@@ -61,4 +63,5 @@ Weaknesses found by review or reading
 - Unit and top-level tests simulate the wrappers' flop models, so the packed write stage is checked only by the ``ram_macros`` tests against the macro models.
 - The shared range FFT delay line relies on ``sgr_ram_1p`` holding its read data until the next read, through writes and idle cycles. The wrapper's model does so, and the real macros' behaviour there is not modelled.
 - The point-cloud writer takes one record every three cycles, against the plan's two, because its free-space count is pipelined.
+- The memory port uses the synchronized reset as data in its read and write eligibility and in ``RREADY``, so its grant paths go through gates that the reset tree also drives. Before placement that tree is unbuffered, which is why ``make synth`` leaves the reset synchronizer out of timing, and the paths are timed only after placement buffers the tree.
 - The control unit grants frames with region checks that are two cycles old. No APB sequence can expose this, and an assertion watches for it.
