@@ -16,7 +16,7 @@ Targets missed or not measured
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
 - The default build maps to 272 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI is over its time limit on two cores. The final suite ran ``.ci/run`` on a clean clone with an empty ``HOME`` in 50 min 28 s on six cores of a loaded machine and used 8,304 CPU seconds: the test step 4,598 (128 tests and one known failure), formal 1,242 (24 proofs, of which the eqy proofs of the mutant rows take 575), the mutants 2,250 (93 rows), elab 130 and lint 80. By that count two idle cores need about 70 minutes, against the 60 it must stay within (the hard limit is 120). A run under ``taskset -c 0,1`` on an earlier commit of this suite took 98 min 52 s and 7,488 CPU seconds, but the machine's other jobs ran on the same two cores for its first 45 minutes, so that wall time is an upper bound. The test step's CPU fell by about 13% when short unit models were compiled at ``-O0`` and the ingress and rx4 and rx8 top-level models at ``-Og``, and a mutant row by about two thirds with ``-O0`` builds that reuse unmutated objects through ccache, but the new top-level tests (``profile_overlap``, ``e2e_reset_traffic``, the three commit tests and ``size_change_1024``, about 480 CPU seconds), 54 new mutant rows and the new proofs took the savings back. No test has moved to a regression target, because each top-level test is the only one in CI of its feature and corner case. Most of what remains is top-level simulation at about 30,000 cycles per CPU second.
+- CI is over its time limit on two cores. The final suite ran ``.ci/run`` on a clean clone with an empty ``HOME`` in 50 min 28 s on six cores of a loaded machine and used 8,304 CPU seconds: the test step 4,598 (128 tests and one known failure), formal 1,242 (24 proofs, of which the eqy proofs of the mutant rows take 575), the mutants 2,250 (93 rows), elab 130 and lint 80. By that count two idle cores need about 70 minutes, against the 60 it must stay within (the hard limit is 120). A run under ``taskset -c 0,1`` on an earlier commit of this suite took 98 min 52 s and 7,488 CPU seconds, but the machine's other jobs ran on the same two cores for its first 45 minutes, so that wall time is an upper bound. The test step's CPU fell by about 13% when short unit models were compiled at ``-O0`` and the ingress and rx4 and rx8 top-level models at ``-Og``, and a mutant row by about two thirds with ``-O0`` builds that reuse unmutated objects through ccache, but the new top-level tests (``profile_overlap``, ``e2e_reset_traffic``, the three commit tests and ``size_change_1024``, about 480 CPU seconds), 53 new mutant rows and the new proofs took the savings back. No test has moved to a regression target, because each top-level test is the only one in CI of its feature and corner case. Most of what remains is top-level simulation at about 30,000 cycles per CPU second.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
