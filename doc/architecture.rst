@@ -526,9 +526,9 @@ Write-back is therefore seen where the engine hands a plane buffer to the writer
      - depth
      - run time
    * - prove
-     - Every read request lies in the cube of a held slot and is the next 512-byte burst of that cube, at ``cube_base + 512 k`` with ``k`` below ``N * 12`` (a plane is 12 bursts at this size). Every plane handed to the writer lies in the cube of a held slot and is the next plane, at ``cube_base + P r`` with ``r`` below ``N``, after every read of that plane was requested. When the watermark of a held slot reports ``N``, all ``N * 12`` bursts have been read and all ``N`` planes handed over. The picked address is read at most once and handed to write-back at most once, never before its read, and exactly once each when its frame's watermark reports ``N``.
+     - Every read request lies in the cube of a held slot and is the next 512-byte burst of that cube, at ``cube_base + 512 k`` with ``k`` below ``N * 12`` (a plane is 12 bursts at this size). Every plane handed to the writer lies in the cube of a held slot and is the next plane, at ``cube_base + P r`` with ``r`` below ``N``, after every read of that plane was requested. When the watermark of a held slot reports ``N``, all ``N * 12`` bursts have been read and all ``N`` planes handed over. The picked address is read at most once and handed to write-back at most once, never before its read, and exactly once each when its frame's watermark reports ``N``. At most one slot has a watermark count that is not yet published.
      - unbounded (k-induction, k = 1)
-     - about 130 s
+     - about 165 s
    * - cover
      - The picked address is read, and the first burst of the second plane is read.
      - reached at steps 4 and 17 of 24

@@ -479,7 +479,6 @@ module sgr_doppler
   logic       [1:0]            behind;
   logic                        publish;
   logic                        publish_slot;
-  logic                        last_slot_q;
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     logic start;
@@ -528,13 +527,13 @@ module sgr_doppler
     `SGR_ASSERT(no_start_while_behind, start |-> !behind[s])
   end
 
-  // Slots take turns when both have news in one cycle.
+  // The writer reports one slot per cycle and a slot is published in the
+  // cycle after its count moves, so at most one slot is behind at a time.
   assign publish      = |behind;
-  assign publish_slot = (behind == 2'b11) ? !last_slot_q : behind[1];
+  assign publish_slot = behind[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_slot_q <= 1'b0;
       wm_valid_o  <= 1'b0;
       wm_slot_o   <= 1'b0;
       wm_count_o  <= '0;
@@ -545,7 +544,6 @@ module sgr_doppler
       wm_valid_o  <= publish;
       err_valid_o <= 1'b0;
       if (publish) begin
-        last_slot_q <= publish_slot;
         wm_slot_o <= publish_slot;
         wm_count_o <= level[publish_slot];
         err_slot_o <= publish_slot;
@@ -567,7 +565,7 @@ module sgr_doppler
   `SGR_COVER(fill_waits_for_buffer, frame_active_q && buf_state_q[fill_ptr_q] != BUF_FREE)
   `SGR_COVER(compute_waits_for_half, buf_state_q[cmp_ptr_q] == BUF_READY && !half_free[half_ptr_q])
   `SGR_COVER(frame_change_waits, buf_state_q[cmp_ptr_q] == BUF_READY && cmp_first && !cmp_idle)
-  `SGR_COVER(both_slots_publish, behind == 2'b11)
+  `SGR_ASSERT(one_slot_behind, $onehot0(behind))
   `SGR_ASSERT(done_in_frame, done_plane |-> planes_done_q[done_slot] < planes_total[done_slot])
   `SGR_ASSERT(row_in_frame, done_row |-> rows_done_q[done_slot] < planes_total[done_slot])
 

@@ -370,6 +370,7 @@ module fv_doppler
       if (wm_valid && held_q[wm_slot]) begin
         assert (wm_count == u_dut.published_q[wm_slot]);
       end
+      assert (u_dut.behind != 2'b11);
 
       // buffers in rotation
       assert (u_dut.wb_ptr_q < 2'd3 && u_dut.fill_ptr_q < 2'd3 && u_dut.cmp_ptr_q < 2'd3);

@@ -75,7 +75,7 @@ Only figures that a make target measured are listed.
 | profile change while the previous frame is in the angle engine, N 128 to 256 and 256 to 128, L 64 to 32, new table banks and CFAR settings | new frame granted and its cube written during the previous frame's snapshot reads, both bit-true | granted 56 cycles after the first snapshot read both times, overlaps of 539,016 and 399,219 cycles, bit-true on every stage | `make test` (dv/top/profile_overlap.f) |
 | block and memory reset during an APB access, an angle snapshot read and open ring bursts | each reached, the first cycle after each handled, a good frame after each | all three reached (cycles 1,207, 943,218 and 1,920,307), three good frames bit-true | `make test` (dv/top/e2e_reset_traffic.f) |
 | 64 x 16 angle transform energy against its grid under the scaling schedule | within rounding | 146 transforms in four tests, worst 0.097 of the rounding bound, 10 clipped ones skipped | `make test` (dv/unit/angle/angle_random.f, angle_rx4.f, angle_rx8.f, angle_stall.f) |
-| Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held | proved | unbounded (k-induction, k = 1), 126 s | `make formal` |
+| Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), 163 s | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 157 s | `make formal` |
 | synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with the detection list (6,191 cells) and with the control unit (23,084 cells) as gates inside the RTL block; fails with the memory port (an AXI protocol error from a race between the memory model and the flop models in Verilator) and with the cube writer (cause not found), see Known issues | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
