@@ -101,6 +101,8 @@ module tb_doppler;
   bit inject_err = 1'b0;
   bit ecc_single_all = 1'b0;  // one flipped bit in every plane buffer word written
   bit ecc_double_first = 1'b0;  // two flipped check bits in the first word written
+  int unsigned ecc_shots = 0;  // single shots into random code bits after the double error
+  bit cfar_hold_blocks = 1'b0;  // the hold must stop the first frame short of its last plane
   int errors = 0;
 
   // FRAMES AND MEMORY
@@ -301,6 +303,7 @@ module tb_doppler;
   } read_burst_t;
 
   read_burst_t reads                [$];
+  longint unsigned rd_resp_addr_q;
   bit          read_count           [longint unsigned];
   bit          write_count          [longint unsigned];
   int          input_beats = 0;
@@ -347,6 +350,7 @@ module tb_doppler;
             if (read_count.exists(addr)) fail($sformatf("beat %h read twice", addr * BEAT_BYTES));
             read_count[addr] = 1;
           end
+          rd_resp_addr_q <= addr;
           rd_resp.dest <= DEST_W'(reads[k].dest + reads[k].sent);
           rd_resp.err  <= 1'b0;
           if (inject_err && read_beats_total == 37) begin
@@ -529,6 +533,10 @@ module tb_doppler;
           end
         end
       end
+      if (cfar_hold_blocks && cells_total != 0 && cycle == first_cell_cycle + cfar_hold &&
+          frame_complete[0]) begin
+        fail("frame 0 is Doppler-complete at the end of the CFAR hold");
+      end
       if (cells_total != 0 && cycle < first_cell_cycle + cfar_hold) pow_ready <= 1'b0;
       else pow_ready <= chance(100 - cfar_stall_pct);
     end else begin
@@ -602,7 +610,7 @@ module tb_doppler;
             want = '0;
             want.doppler_overflow = f_ovf[f];
             want.axi_error = f_axi[f];
-            want.ecc_double = ecc_double_first && (f == 0);
+            want.ecc_double = (ecc_double_first || ecc_shots != 0) && (f == 0);
             frame_complete[f] = 1'b1;
             frame_end_cycle[f] = cycle;
             if (want != '0 && (!(err_seen[f] || err_valid) || (err_valid ? err_flags : err_got[f]) != want)) begin
@@ -620,21 +628,60 @@ module tb_doppler;
   end
 
   // PLANE BUFFER ECC
-  // The single error sits in a data bit and must be corrected on every read,
-  // and the double error sits in two check bits, so the data stay exact and
-  // only the flag of the first frame is raised.
+  // Single errors are corrected on every read, and the double error sits in
+  // two check bits, so the data stay exact and only the flag of the first
+  // frame is raised.
   longint unsigned ecc_corrected = 0;
   longint unsigned ecc_uncorrectable = 0;
   longint unsigned ecc_injected = 0;
   longint unsigned first_read_cycle = 0;
   longint unsigned first_write_cycle = 0;
 
+  // Expected uncorrectable address of the double error. The first beat
+  // returned is the first fill write, so its low word carries the injection
+  // into buffer 0.
+  bit first_beat_seen = 1'b0;
+  logic [ECC_ADDR_W-1:0] double_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_resp_valid && !first_beat_seen) begin
+      int kind, f;
+      longint unsigned index;
+      longint unsigned beat;
+      int unsigned loop_index, group;
+      f = region(rd_resp_addr_q, kind, index);
+      beat = rd_resp_addr_q - f_cube[f] / BEAT_BYTES - index * plane_bytes(f) / BEAT_BYTES;
+      loop_index = beat / (NUM_VCH / 8);
+      group = 2 * (beat % (NUM_VCH / 8));
+      double_addr = {2'd0, 3'(group % 6), 15'(loop_index * NUM_RX / 2 + group / 6)};
+      first_beat_seen = 1'b1;
+    end
+  end
+
+  // SINGLE SHOTS
+  // Each shot is armed at a random gap after the last one was taken, into a
+  // random data or check bit, and every one must be corrected exactly once.
+  int unsigned shots_armed = 0;
+  longint unsigned next_shot = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       ecc_corrected += ecc_event.corrected;
       ecc_uncorrectable += ecc_event.uncorrectable;
       ecc_injected += ecc_event.injected;
-      if (ecc_double_first && ecc_event.injected) ecc_inject.armed <= 1'b0;
+      if (ecc_event.uncorrectable != 0 && ecc_shots != 0 && ecc_event.addr != double_addr) begin
+        fail($sformatf("uncorrectable address %h, want %h", ecc_event.addr, double_addr));
+      end
+      if ((ecc_double_first || ecc_shots != 0) && ecc_event.injected) begin
+        ecc_inject.armed <= 1'b0;
+        next_shot = cycle + urand(100, 2000);
+      end else if (ecc_shots != 0 && !ecc_inject.armed && next_shot != 0 && cycle >= next_shot &&
+                   shots_armed < ecc_shots) begin
+        ecc_inject.armed <= 1'b1;
+        ecc_inject.two_bits <= 1'b0;
+        ecc_inject.bit_a <= ECC_BIT_W'(urand(0, AXI_DATA_W / 2 + 8));
+        shots_armed++;
+      end
       if (u_dut.cmp_rd_en && first_read_cycle == 0) first_read_cycle = cycle;
       if (u_dut.cmp_wr_en && first_write_cycle == 0) first_write_cycle = cycle;
     end
@@ -645,13 +692,20 @@ module tb_doppler;
              ecc_injected, ecc_corrected, ecc_uncorrectable);
     $display("first compute write %0d cycles after the first compute read",
              first_write_cycle - first_read_cycle);
+    if (ecc_shots != 0) $display("double error expected at address %h", double_addr);
     if (ecc_single_all && (ecc_corrected == 0 || ecc_uncorrectable != 0)) begin
       fail("single errors were not all corrected");
     end
     if (ecc_double_first && (ecc_injected != 1 || ecc_uncorrectable == 0)) begin
       fail("the double error was not injected once and detected");
     end
-    if (!ecc_single_all && !ecc_double_first && (ecc_corrected != 0 || ecc_uncorrectable != 0)) begin
+    if (ecc_shots != 0 && (ecc_injected != ecc_shots + 1 || ecc_uncorrectable != 1 ||
+                           ecc_corrected != ecc_shots)) begin
+      fail($sformatf("%0d single shots and one double error, want as many corrected reads and one uncorrectable read",
+                     ecc_shots));
+    end
+    if (!ecc_single_all && !ecc_double_first && ecc_shots == 0 &&
+        (ecc_corrected != 0 || ecc_uncorrectable != 0)) begin
       fail("ECC events without an injection");
     end
   endtask
@@ -777,6 +831,8 @@ module tb_doppler;
     inject_err = $test$plusargs("inject_err");
     ecc_single_all = $test$plusargs("ecc_single_all");
     ecc_double_first = $test$plusargs("ecc_double_first");
+    void'($value$plusargs("ecc_shots=%d", ecc_shots));
+    cfar_hold_blocks = $test$plusargs("cfar_hold_blocks");
     void'($urandom(seed));
 
     // Reset falls before the first clock edge, so every flop starts from its
@@ -802,7 +858,7 @@ module tb_doppler;
       ecc_inject.continuous = 1'b1;
       ecc_inject.bit_a = 8'd77;
     end
-    if (ecc_double_first) begin
+    if (ecc_double_first || ecc_shots != 0) begin
       ecc_inject.armed = 1'b1;
       ecc_inject.two_bits = 1'b1;
       ecc_inject.bit_a = 8'd128;
