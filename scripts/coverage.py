@@ -28,6 +28,15 @@ TABLES = {
 }
 TESTBENCH = ["dv/top/*", "dv/common/*", "dv/unit/*"]
 
+# The RAM wrappers pick their macro kind with functions that only constant
+# expressions call (localparams under SYNTHESIS). Verilator evaluates them at
+# elaboration, so no simulation can count them. They are left out whole, the
+# declaration line included, because Verilator counts that line too.
+ELABORATION = {
+    "sgr_ram_1p.sv": ["kind_depth", "kind_width", "kind_footprint", "best_kind"],
+    "sgr_ram_1r1w.sv": ["kind_depth", "kind_width", "kind_footprint", "kind_pack", "best_kind"],
+}
+
 # UNITS
 # The first pattern that matches an rtl/ file name picks its unit.
 UNITS = [
@@ -55,16 +64,26 @@ def unit_of(path):
     return "other"
 
 
+def function_lines(name, function):
+    """Lines of the function and endfunction keywords of a function in an rtl/ file."""
+    text = (ROOT / "rtl" / name).read_text().splitlines()
+    first = next(
+        n for n, line in enumerate(text, 1) if re.search(rf"\bfunction\b.*\b{function}\(", line)
+    )
+    last = next(n for n, line in enumerate(text, 1) if n > first and "endfunction" in line)
+    return first, last
+
+
 def exclusions(path):
-    """Verilator configuration that leaves the tables and testbenches out."""
+    """Verilator configuration that leaves the tables, elaboration functions and testbenches out."""
     lines = ["`verilator_config"]
     for name, function in TABLES.items():
-        text = (ROOT / "rtl" / name).read_text().splitlines()
-        first = next(
-            n for n, line in enumerate(text, 1) if re.search(rf"\bfunction\b.*\b{function}\(", line)
-        )
-        last = next(n for n, line in enumerate(text, 1) if n > first and "endfunction" in line)
+        first, last = function_lines(name, function)
         lines.append(f'coverage_off -file "*{name}" -lines {first + 1}-{last - 1}')
+    for name, functions in ELABORATION.items():
+        for function in functions:
+            first, last = function_lines(name, function)
+            lines.append(f'coverage_off -file "*{name}" -lines {first}-{last}')
     lines += [f'coverage_off -file "{pattern}"' for pattern in TESTBENCH]
     path.write_text("\n".join(lines) + "\n")
 

@@ -122,6 +122,8 @@ def main():
     parser.add_argument("--scales", default="0x3f,0xf,0x2a,0x5",
                         help="az_scale and el_scale of slot 0, then of slot 1")
     parser.add_argument("--axi-error-frame", type=int, default=-1)
+    parser.add_argument("--axi-error-detection", type=int, default=-1,
+                        help="detection of that frame whose snapshot has the error beat, the middle one if negative")
     parser.add_argument("--empty-frame", type=int, default=-1)
     args = parser.parse_args()
 
@@ -199,7 +201,7 @@ def main():
 
         error_beat = None
         if frame == args.axi_error_frame and cells:
-            r, d = cells[len(cells) // 2]
+            r, d = cells[args.axi_error_detection if args.axi_error_detection >= 0 else len(cells) // 2]
             error_beat = (CUBE_BASE[slot] + ((r << p.l_log2) + d) * num_vch * 4) // BEAT_BYTES + 1
             flags |= FLAG_AXI_ERROR
             stim.append(f"errbeat {error_beat:x}")

@@ -18,6 +18,8 @@ module tb_angle;
   int unsigned rate_limit = 0;  // cycles per detection, 0 for no check
   int unsigned rec_block_period = 0;  // record sink stops for rec_block_len cycles in every period
   int unsigned rec_block_len = 0;
+  bit pair_events = 1'b0;  // time held error beats against overflows of the other slot
+  int unsigned min_paired = 0;
   string vectors = ".";
 
   // CLOCK AND RESET
@@ -305,6 +307,34 @@ module tb_angle;
   pending_t pending[$];
   int requests = 0;
 
+  // PAIRED EVENTS
+  // With +pair_events every error beat is held back. The record sink stops
+  // for PAIR_DRAIN cycles after a beat is held, so the results of the
+  // detections already in the engine queue up. When a detection's last record
+  // leaves and the next one overflows in the other slot, the held beat is
+  // returned two cycles later. Its error then reaches the record stage in the
+  // cycle in which that overflow does. A beat not paired within PAIR_GIVE_UP
+  // cycles is returned anyway.
+  localparam int unsigned PAIR_DRAIN = 3000;
+  localparam int unsigned PAIR_GIVE_UP = 20000;
+
+  typedef struct {
+    longint unsigned address;
+    int dest;
+    int slot;
+    longint unsigned since;
+  } held_t;
+
+  held_t held[$];
+  longint unsigned pair_at = 0;  // cycle in which the held beat is returned
+  int paired = 0;
+  int paired_seen = 0;  // pairings that left both slots pending at once
+  bit paired_first = 1'b0;
+
+  function automatic bit sink_held();
+    return pair_events && held.size() != 0 && cycle < held[0].since + PAIR_DRAIN;
+  endfunction
+
   function automatic int snapshot_plane(addr_t addr, output int slot);
     for (int s = 0; s < 2; s++) begin
       if (addr >= ctx_i[s].cube_base && addr < ctx_i[s].cube_base + (addr_t'(SNAP_BYTES) << (n_log2[s] + l_log2[s]))) begin
@@ -315,6 +345,18 @@ module tb_angle;
     slot = -1;
     return -1;
   endfunction
+
+  task automatic respond(int dest, longint unsigned address);
+    rd_resp_valid_i <= 1'b1;
+    rd_resp_i.dest  <= DEST_W'(dest);
+    rd_resp_i.err   <= error_beat.exists(address);
+    if (memory.exists(address)) begin
+      rd_resp_i.data <= memory[address];
+    end else begin
+      rd_resp_i.data <= {8{32'hDEAD_BEEF}};
+      fail($sformatf("read of beat 0x%0h with no snapshot", address));
+    end
+  endtask
 
   always @(posedge clk_i) begin
     rd_req_ready_i  <= $urandom_range(99) >= req_stall_pct;
@@ -346,7 +388,12 @@ module tb_angle;
       pending.push_back(p);
       requests++;
     end
-    if (rst_ni && pending.size() != 0 && $urandom_range(99) >= resp_idle_pct) begin
+    if (rst_ni && held.size() != 0 && (cycle == pair_at || cycle >= held[0].since + PAIR_GIVE_UP)) begin
+      held_t h;
+      h = held.pop_front();
+      if (cycle == pair_at) paired++;
+      respond(h.dest, h.address);
+    end else if (rst_ni && pending.size() != 0 && $urandom_range(99) >= resp_idle_pct) begin
       int choice[$];
       choice = {};
       for (int k = 0; k < pending.size(); k++) begin
@@ -359,14 +406,12 @@ module tb_angle;
         k = choice[$urandom_range(choice.size()-1)];
         beat = pending[k].order.pop_front();
         address = longint'(pending[k].addr / BEAT_BYTES) + beat;
-        rd_resp_valid_i <= 1'b1;
-        rd_resp_i.dest  <= DEST_W'(pending[k].dest + beat);
-        rd_resp_i.err   <= error_beat.exists(address);
-        if (memory.exists(address)) begin
-          rd_resp_i.data <= memory[address];
+        if (pair_events && error_beat.exists(address)) begin
+          int slot;
+          void'(snapshot_plane(pending[k].addr, slot));
+          held.push_back('{address: address, dest: pending[k].dest + beat, slot: slot, since: cycle});
         end else begin
-          rd_resp_i.data <= {8{32'hDEAD_BEEF}};
-          fail($sformatf("read of beat 0x%0h with no snapshot", address));
+          respond(pending[k].dest + beat, address);
         end
         if (pending[k].order.size() == 0) pending.delete(k);
       end
@@ -380,13 +425,34 @@ module tb_angle;
   int snap_done_count[2];
   longint unsigned first_record_cycle[$];
   logic last_peak;
+  int record_slot = 0;  // slot of the frame whose records are leaving
+
+  // The next detection's overflow is raised four cycles after the last record
+  // of this one leaves, provided its result is already queued.
+  function automatic void pair_next(expect_t next);
+    record_t r;
+    r = next.rec;
+    if (pair_events && next.kind == "rec" && r.flags[1] && held.size() != 0 &&
+        held[0].slot != record_slot && pair_at <= cycle) begin
+      pair_at = cycle + 2;
+    end
+  endfunction
 
   always @(posedge clk_i) begin
     rec_ready_i <= $urandom_range(
         99
-    ) >= rec_stall_pct && !(rec_block_period != 0 && cycle % rec_block_period < rec_block_len);
+    ) >= rec_stall_pct && !(rec_block_period != 0 && cycle % rec_block_period < rec_block_len) &&
+        !sink_held();
     if (rst_ni && err_valid_o) begin
       slot_flags[err_slot_o] = slot_flags[err_slot_o] | err_flags_o;
+    end
+
+    // Both slots pending at once leave as slot 0 and then slot 1 in the fifth
+    // and sixth cycles after the held beat. Any other timing of the overflow
+    // gives another order or other cycles.
+    if (pair_events && cycle == pair_at + 5) paired_first = err_valid_o && !err_slot_o;
+    if (pair_events && cycle == pair_at + 6 && paired_first && err_valid_o && err_slot_o) begin
+      paired_seen++;
     end
     if (rst_ni && snap_done_o) begin
       snap_done_count[snap_done_slot_o]++;
@@ -399,6 +465,7 @@ module tb_angle;
         x = expected.pop_front();
         case (x.kind)
           "start": begin
+            record_slot = x.slot;
             if (rec_o.kind != TOKEN_START || int'(rec_o.frame) != x.frame || int'(rec_o.slot) != x.slot)
               fail($sformatf(
                    "expected START of frame %0d, got kind %0d frame %0d",
@@ -414,6 +481,7 @@ module tb_angle;
                    ));
             if (!rec_o.rec.peak) first_record_cycle.push_back(cycle);
             records++;
+            if (!rec_o.rec.flags[0] && expected.size() != 0) pair_next(expected[0]);
           end
           default: begin
             if (rec_o.kind != TOKEN_END || int'(rec_o.frame) != x.frame || int'(rec_o.slot) != x.slot ||
@@ -477,6 +545,8 @@ module tb_angle;
     void'($value$plusargs("rec_block_period=%d", rec_block_period));
     void'($value$plusargs("rec_block_len=%d", rec_block_len));
     void'($value$plusargs("vectors=%s", vectors));
+    void'($value$plusargs("min_paired=%d", min_paired));
+    pair_events = $test$plusargs("pair_events");
     void'($urandom(seed));
 
     ctx_i = '0;
@@ -522,6 +592,13 @@ module tb_angle;
         records, detections_done, requests, held_entries);
     if (held_entries < min_held)
       fail($sformatf("only %0d entries waited on the watermark", held_entries));
+    if (pair_events) begin
+      $display("%0d error beats returned against an overflow, %0d left both slots pending", paired,
+               paired_seen);
+    end
+    if (paired_seen < min_paired) begin
+      fail($sformatf("%0d pairings left both slots pending, %0d wanted", paired_seen, min_paired));
+    end
     $fclose(fft_in_fd);
     $fclose(fft_out_fd);
     if (failures == 0) $display("TEST PASSED");

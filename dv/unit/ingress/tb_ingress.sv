@@ -95,6 +95,7 @@ module tb_ingress;
     int l_log2;
     int timeout;
     bit overflow;  // the scenario expects a chirp buffer overflow in this frame
+    bit both;  // and a frame start in the cycle of the overflow
   } request_t;
 
   request_t requests[$];
@@ -107,7 +108,7 @@ module tb_ingress;
 
   always_comb begin
     request_t r;
-    r = (stub_requests < requests.size()) ? requests[stub_requests] : '{0, 7, 1, 0, 0};
+    r = (stub_requests < requests.size()) ? requests[stub_requests] : '{0, 7, 1, 0, 0, 0};
     frame_grant = r.grant && (slot_busy != 2'b11);
     frame_slot = slot_busy[0];
     frame_num = FRAME_W'(stub_grants);
@@ -266,6 +267,7 @@ module tb_ingress;
     int ports_done;
     int sat_ch[NUM_RX];
     bit overflow;  // aborted by the scripted overflow
+    bit both;  // aborted by a frame start in the cycle of an overflow
     err_flags_t stream_flags;  // flags raised before the abort cycle
   } mframe_t;
 
@@ -518,6 +520,7 @@ module tb_ingress;
             mf.timeout = r.timeout;
             mf.aborted = r.overflow || !r.grant;
             mf.overflow = r.overflow;
+            mf.both = r.both;
             mf.stream_flags = '0;
             if (r.overflow) expected_aborts.push_back(mframes.size());
             mf.ended = 1'b0;
@@ -715,6 +718,8 @@ module tb_ingress;
     mchirp_t mc;
     int f;
     int n;
+    // The rest of a chirp cut off by its frame's abort is never checked
+    if (check_key >= 0 && mframes[mchirps[check_key].frame].aborted) check_key = -1;
     if (is_aborted_number(int'(beat.desc.frame))) begin
       beats_skipped++;
       return;
@@ -1011,8 +1016,7 @@ module tb_ingress;
       // The model follows no chirp of a frame that overflows, so only its reason is checked
       if (i < got_aborts.size()) begin
         abort_reason_t want;
-        want = mf.overflow ? '{overflow: 1'b1, early_start: 1'b0} :
-            '{overflow: 1'b0, early_start: 1'b1};
+        want = '{overflow: mf.overflow || mf.both, early_start: !mf.overflow};
         if (got_abort_reasons[i] != want) begin
           fail($sformatf("frame %0d abort reason %b, expected %b", mf.num, got_abort_reasons[i],
                          want));
@@ -1076,13 +1080,14 @@ module tb_ingress;
   endtask
 
   function automatic request_t req(bit grant, int n_log2, int l_log2, int timeout = 0,
-                                   bit overflow = 0);
+                                   bit overflow = 0, bit both = 0);
     request_t r;
     r.grant = grant;
     r.n_log2 = n_log2;
     r.l_log2 = l_log2;
     r.timeout = timeout;
     r.overflow = overflow;
+    r.both = both;
     return r;
   endfunction
 
@@ -1287,6 +1292,43 @@ module tb_ingress;
     drive_all();
   endtask
 
+  // Both abort reasons in one cycle. The last port trails by the skew limit
+  // plus half a read time, so chirp 0 is still being read when the leading
+  // ports start chirp 2 into its half. In that cycle the last port, which has
+  // sent only chirp 0, starts the next frame. The overflowing half is being
+  // read, so the frame-start abort cannot free it. The leading ports join the
+  // next frame one chirp period later, inside the skew limit.
+  task automatic run_both();
+    int n;
+    int lag;
+    int last;
+    n = n_default;
+    period = n * NUM_RX / 2 + 600;
+    lag = 2 * period - n - n * NUM_RX / 4;
+    last = NUM_PORTS - 1;
+    ready_percent = 100;
+    if (NUM_PORTS < 2) $fatal(1, "TEST FAILED both abort reasons need two ports");
+    $display("last port %0d cycles behind at period %0d", lag, period);
+
+    requests.push_back(req(1, 7, 1, 0, 0, 1));
+    requests.push_back(req(1, 7, 1));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == last) begin
+        put_idle(p, lag);
+        put_chirp(p, data_frame, 0, 1'b1, normal_shape(n), 2 * period - lag);
+      end else begin
+        for (int c = 0; c < 3; c++) put_chirp(p, data_frame, c, c == 0, normal_shape(n), period);
+      end
+      for (int c = 0; c < (NUM_TX << 1); c++) begin
+        put_chirp(p, data_frame + 1, c, c == 0, normal_shape(n), period);
+      end
+    end
+    data_frame += 2;
+    align_ports();
+    put_gap(2 * period);
+    drive_all();
+  endtask
+
   // Random single and double errors, and continuous runs, written into
   // chirps that pause on every port while the injection is armed or disarmed
   localparam int unsigned ECC_GAP = 14;
@@ -1396,6 +1438,7 @@ module tb_ingress;
     case (scenario)
       "framing": run_framing();
       "skew": run_skew();
+      "both": run_both();
       "ecc": run_ecc();
       "rate": run_rate();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);

@@ -113,6 +113,16 @@ def range_frames(rng, range_max_log2):
     return [f for f in frames if f[0] <= range_max_log2]
 
 
+def unscaled_frames(range_max_log2):
+    """Frames with no scaling bit in the stages used, set bits above them only."""
+    frames = [
+        (8, 0x300, ["small", "quiet", "tone"]),
+        (9, 0x200, ["small", "tone", "quiet"]),
+        (10, 0x000, ["small", "tone", "small"]),
+    ]
+    return [f for f in frames if f[0] <= range_max_log2]
+
+
 def chirp_signal(rng, kind, n, channels):
     re = np.zeros((channels, n), dtype=np.int64)
     im = np.zeros((channels, n), dtype=np.int64)
@@ -125,6 +135,9 @@ def chirp_signal(rng, kind, n, channels):
             re[ch], im[ch] = noise(rng, n, 8000)
         elif kind == "quiet":
             re[ch], im[ch] = noise(rng, n, 40)
+        elif kind == "small":
+            # 20 * sqrt(2) * 1024 stays below full scale, so no stage can clip
+            re[ch], im[ch] = noise(rng, n, 20)
         elif kind == "full":
             re[ch], im[ch] = full_scale(rng, n)
         elif kind == "saturate":
@@ -136,14 +149,17 @@ def chirp_signal(rng, kind, n, channels):
     return re, im
 
 
-def write_range(out_dir, pairs, range_max_log2):
+def write_range(out_dir, pairs, range_max_log2, unscaled):
     rng = np.random.default_rng(SEED + 1)
     channels = 2 * pairs
     chirps, beats_in, beats_out = [], [], []
-    for frame, (nlog2, scale, kinds) in enumerate(range_frames(rng, range_max_log2)):
+    frames = unscaled_frames(range_max_log2) if unscaled else range_frames(rng, range_max_log2)
+    for frame, (nlog2, scale, kinds) in enumerate(frames):
         for index, kind in enumerate(kinds):
             re, im = chirp_signal(rng, kind, 1 << nlog2, channels)
             y_re, y_im, ovf = fft(re, im, nlog2, scale)
+            if kind == "small" and np.any(ovf):
+                raise SystemExit(f"chirp {len(chirps)}: small noise clipped at N = {1 << nlog2}")
             err_in = int(rng.integers(0, 1 << 11)) & ~(1 << RANGE_OVERFLOW_BIT)
             if kind == "quiet" or (frame == 1 and index == 0):
                 err_in |= 1 << RANGE_OVERFLOW_BIT
@@ -171,12 +187,13 @@ def main():
     parser.add_argument("out_dir", type=pathlib.Path)
     parser.add_argument("--max-log2", type=int, default=10)
     parser.add_argument("--pairs", type=int, default=8)
+    parser.add_argument("--unscaled", action="store_true", help="range frames with no scaling in the stages used")
     args = parser.parse_args()
     args.out_dir.mkdir(parents=True, exist_ok=True)
     if args.kind == "lane":
         write_lane(args.out_dir, args.max_log2)
     else:
-        write_range(args.out_dir, args.pairs, args.max_log2)
+        write_range(args.out_dir, args.pairs, args.max_log2, args.unscaled)
 
 
 if __name__ == "__main__":
