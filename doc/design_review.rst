@@ -246,7 +246,7 @@ A read of the RTL and the known-issues list against the requirements found the f
    * - ``ERR_STATUS`` bit 19 was set by both an early frame start and a chirp-buffer overflow, so software could not tell why a frame was aborted.
      - medium
      - Ingress reports the reason with the abort. Bit 19 is an early frame start and bit 21 a chirp-buffer overflow, each with its enable bit.
-     - ``dv/unit/ingress/ingress_framing.f``, ``ingress_skew.f``, ``dv/unit/ctrl/ctrl_errors.f``; top level ``abort_then_good``, ``skew_outside`` and ``error_table_list64`` check the exact bits.
+     - ``dv/unit/ingress/ingress_framing.f``, ``ingress_skew.f``, ``ingress_both_reasons.f`` (both reasons in one cycle), ``dv/unit/ctrl/ctrl_errors.f``; top level ``abort_then_good``, ``skew_outside`` and ``error_table_list64`` check the exact bits.
    * - A frame aborted after a short chirp, stray beats or a wrong slot reported nothing of those faults, because the frame never got a header.
      - medium
      - Ingress keeps each slot's stream flags from its grant and reports them with the abort. Control sets them in ``ERR_STATUS`` in the cycle of the reason bit.

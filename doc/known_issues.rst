@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Coverage is not part of CI. ``make coverage`` ran on the whole suite once, on the RTL before the frame profile taken at the frame-start beat: 126 tests passed and the three that were known failures then were skipped, in 4,237 s wall on four cores and 8,399 CPU s. Every unit reached 90% of its lines and branches (the lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%) except ``common`` at 65.7% of lines and 83.3% of branches, so the target is not met. The holes of ``common`` are the RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, so no simulation counts their lines. They need an exclusion with that reason, which has not been written. An instrumented top-level model now builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), after the coverage build was split into several files so that its cold code is compiled at ``-O0``, but an instrumented simulation takes 1.5 to 2.0 times as long. Running the suite instrumented instead of plain would take the two-core CI run to about 91 to 138 minutes, over the 60-minute limit, so CI runs the plain suite.
+- Coverage is not part of CI. ``make coverage`` ran on the whole suite once, on the RTL before the frame profile taken at the frame-start beat: 126 tests passed and the three that were known failures then were skipped, in 4,237 s wall on four cores and 8,399 CPU s. Every unit reached 90% of its lines and branches (the lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%) except ``common`` at 65.7% of lines and 83.3% of branches. Nearly all holes of ``common`` were the RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, so no simulation counts them. ``scripts/coverage.py`` now leaves them out with that reason. With the exclusion, the twelve ``common`` unit tests and ``ecc_injection`` give ``common`` 100.0% of lines (190 of 190) and 98.8% of branches (1,511 of 1,530). The whole suite has not been run again since, so the target is met for ``common`` only on that subset. An instrumented top-level model now builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), after the coverage build was split into several files so that its cold code is compiled at ``-O0``, but an instrumented simulation takes 1.5 to 2.0 times as long. Running the suite instrumented instead of plain would take the two-core CI run to about 91 to 138 minutes, over the 60-minute limit, so CI runs the plain suite.
 
 Targets missed or not measured
 ------------------------------
@@ -28,10 +28,10 @@ Verification gaps
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is tested in the control unit test only. The top-level figure of one corrected read per injected plane buffer word follows from the rules of the ECC section, which state the chirp and tile buffer figures outright.
 - For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, so no test combines an overflow abort with repair on.
-- No top-level test sets both abort reasons in one cycle, or reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). No ingress unit test makes both abort reasons happen in one cycle, and the overflow abort's stream flags are checked only at the top level.
+- No top-level test sets both abort reasons in one cycle, or reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). The ingress unit tests ``ingress_both_reasons`` and ``ingress_both_reasons_rx8`` make both reasons happen in one cycle and check the reason bits and stream flags of that abort. The stream flags of an abort by overflow alone are still checked only at the top level.
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells.
-- Cover points not hit in the whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The cover modules read internal signals of four units by name.
+- The whole-suite coverage run missed 20 of 146 cover points, and 14 of them are still not hit: a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The other six are hit by unit tests added after that run: both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point) by ``ingress_both_reasons``, unscaled chirps at ``N`` of 256, 512 and 1024 by ``range_fft_unscaled``, and the angle record unit's two slots pending at once by ``angle_pair_events``. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
@@ -41,6 +41,7 @@ Verification gaps
 - Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
 - The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
+- The range FFT is not tested with every scaling pattern of every size. The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256). The range FFT unit tests add 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points).
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
 - The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with the detection list and the control unit as netlists inside the RTL of the rest of the block. The point-cloud writer and ingress were synthesized for it but not run. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
