@@ -164,8 +164,11 @@ module sgr_ctrl
   logic [31:0]                      repair_zeroed;
   logic [1:0][FRAME_W-1:0]          slot_frame;
 
-  assign idle = (slot_state[0] == SLOT_FREE) && (slot_state[1] == SLOT_FREE) && !ingress_busy_i
-             && mem_idle_i;
+  // A grant can follow an ENABLE clear by up to FRAME_REQ_LATENCY cycles while
+  // its slot still reads FREE, so the grant cycle is not idle. Otherwise a
+  // region write could land under the frame just granted.
+  assign idle = (slot_state[0] == SLOT_FREE) && (slot_state[1] == SLOT_FREE) && !frame_grant_o
+             && !ingress_busy_i && mem_idle_i;
 
   sgr_ctrl_apb u_apb (
     .clk_i            (clk_i),
@@ -311,25 +314,33 @@ module sgr_ctrl
     .slot_runs_o         (slot_runs_o)
   );
 
-  // FRAME PROFILE
+  // FRAME PROFILE AND ENABLE
   // A frame request reaches the sequencer FRAME_REQ_LATENCY cycles after its
   // first frame-start beat, so the sequencer and the profile check take the
-  // committed profile from that many cycles back. A commit in or after the
-  // beat's cycle then misses the frame, while the readback shows it at once.
+  // committed profile and CTRL.ENABLE from that many cycles back. A commit or
+  // ENABLE write in or after the beat's cycle then misses the frame, while the
+  // readback shows it at once.
   profile_t [FRAME_REQ_LATENCY-1:0] history_q;
   profile_t [  FRAME_REQ_LATENCY:0] history;
   profile_t                         frame_committed;
   profile_t                         frame_committed_next;
+  logic     [FRAME_REQ_LATENCY-1:0] enable_history_q;
+  logic     [  FRAME_REQ_LATENCY:0] enable_history;
+  logic                             frame_enable;
 
   assign history              = {history_q, committed};
   assign frame_committed      = history[FRAME_REQ_LATENCY];
   assign frame_committed_next = history[FRAME_REQ_LATENCY-1];
+  assign enable_history       = {enable_history_q, enable};
+  assign frame_enable         = enable_history[FRAME_REQ_LATENCY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      history_q <= '0;
+      history_q        <= '0;
+      enable_history_q <= '0;
     end else begin
-      history_q <= history[FRAME_REQ_LATENCY-1:0];
+      history_q        <= history[FRAME_REQ_LATENCY-1:0];
+      enable_history_q <= enable_history[FRAME_REQ_LATENCY-1:0];
     end
   end
 
@@ -349,7 +360,7 @@ module sgr_ctrl
   sgr_ctrl_seq u_seq (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .enable_i          (enable),
+    .enable_i          (frame_enable),
     .config_valid_i    (config_valid),
     .committed_i       (frame_committed),
     .cube_base_i       (cube_base),
@@ -431,6 +442,7 @@ module sgr_ctrl
 
   `SGR_ASSERT(regions_settled, frame_grant_o |-> $stable(regions) && $past($stable(regions)))
   `SGR_ASSERT(frame_profile_delayed, frame_committed == $past(committed, FRAME_REQ_LATENCY))
+  `SGR_ASSERT(frame_enable_delayed, frame_enable == $past(enable, FRAME_REQ_LATENCY))
   `SGR_ASSERT_INIT(request_latency_legal, FRAME_REQ_LATENCY >= 1)
   `SGR_ASSERT_KNOWN(frame_grant_known, frame_grant_o)
   `SGR_ASSERT_KNOWN(irq_known, irq_o)

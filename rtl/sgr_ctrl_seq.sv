@@ -5,7 +5,7 @@ module sgr_ctrl_seq
   input  logic                  clk_i,
   input  logic                  rst_ni,
   // CONFIGURATION
-  input  logic                  enable_i,
+  input  logic                  enable_i,  // as at the frame-start beat, like the profile
   input  logic                  config_valid_i,
   input  profile_t              committed_i,
   input  addr_t [1:0]           cube_base_i,
@@ -72,20 +72,43 @@ module sgr_ctrl_seq
 
   // FRAME REQUEST
   logic [1:0] free;
+  logic [1:0] taken;  // slot granted in this cycle
+  logic [1:0] free_at_beat;
   logic       disabled;
   logic       no_slot;
   logic       invalid;
 
   for (genvar s = 0; s < 2; s++) begin : g_free
-    assign free[s] = state_q[s] == SLOT_FREE;
+    assign free[s]  = state_q[s] == SLOT_FREE;
+    assign taken[s] = frame_grant_o && (frame_slot_o == s[0]);
+  end
+
+  // SLOTS AS AT THE BEAT
+  // The request is answered with the slot states of its frame-start beat's
+  // cycle. One port's frame-start beats one or two cycles apart put two
+  // requests in flight, so every grant also clears its slot in the history.
+  logic [FRAME_REQ_LATENCY-1:0][1:0] free_history_q;
+  logic [  FRAME_REQ_LATENCY:0][1:0] free_history;
+
+  assign free_history = {free_history_q, free};
+  assign free_at_beat = free_history[FRAME_REQ_LATENCY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_history_q <= '1;
+    end else begin
+      for (int k = 0; k < FRAME_REQ_LATENCY; k++) begin
+        free_history_q[k] <= free_history[k] & ~taken;
+      end
+    end
   end
 
   assign disabled = !enable_i;
-  assign no_slot  = free == 2'b00;
+  assign no_slot  = free_at_beat == 2'b00;
   assign invalid  = !config_valid_i;
 
   assign frame_grant_o   = frame_start_i && !disabled && !no_slot && !invalid;
-  assign frame_slot_o    = !free[0];
+  assign frame_slot_o    = !free_at_beat[0];
   assign frame_num_o     = next_frame_q;
   assign frame_prof_o    = committed_i;
   assign refuse_o        = frame_start_i && !frame_grant_o;
@@ -238,6 +261,7 @@ module sgr_ctrl_seq
   assign offer_waiting = dop_frame_valid_o && !dop_frame_ready_i;
 
   `SGR_ASSERT(grant_takes_free_slot, frame_grant_o |-> free[frame_slot_o])
+  `SGR_ASSERT(beat_free_still_free, (free_at_beat & ~free) == 2'b00)
   `SGR_ASSERT(grant_or_refuse, frame_start_i |-> (frame_grant_o ^ refuse_o))
   `SGR_ASSERT(distinct_frames, (free == 2'b00) |-> (ctx_q[0].frame != ctx_q[1].frame))
   `SGR_ASSERT(abort_of_writing, frame_abort_i |-> writing[frame_abort_slot_i])

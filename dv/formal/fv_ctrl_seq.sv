@@ -167,6 +167,32 @@ module fv_ctrl_seq
     end
   end
 
+  // SLOTS AS AT THE BEAT
+  // A slot counts as FREE for a request if it was FREE two cycles back
+  // (FRAME_REQ_LATENCY) and no grant took it in either of those cycles.
+  logic [1:0] free_now;
+  logic [1:0] granted_now;
+  logic [1:0] free_back_q [2];
+  logic [1:0] granted_back_q [2];
+  logic [1:0] free_at_beat;
+
+  for (genvar s = 0; s < 2; s++) begin : g_free_now
+    assign free_now[s]    = slot_state[s] == SLOT_FREE;
+    assign granted_now[s] = frame_grant && frame_slot == s[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_back_q    <= '{2'b11, 2'b11};
+      granted_back_q <= '{2'b00, 2'b00};
+    end else begin
+      free_back_q    <= '{free_now, free_back_q[0]};
+      granted_back_q <= '{granted_now, granted_back_q[0]};
+    end
+  end
+
+  assign free_at_beat = free_back_q[1] & ~granted_back_q[1] & ~granted_back_q[0];
+
   // ENVIRONMENT
   logic [1:0] writing;
   logic [1:0] draining;
@@ -219,8 +245,14 @@ module fv_ctrl_seq
     if (rst_ni && past_valid_q) begin
       if (frame_grant) begin
         assert (slot_state[frame_slot] == SLOT_FREE);
-        assert (slot_state[0] != SLOT_FREE || !frame_slot);
+        assert (free_at_beat[frame_slot]);
+        assert (!free_at_beat[0] || !frame_slot);
+        assert (enable_i && config_valid_i);
       end
+      if (frame_start_i && enable_i && config_valid_i && free_at_beat != 2'b00) begin
+        assert (frame_grant);
+      end
+      assert ((free_at_beat & ~free_now) == 2'b00);
       if (dop_frame_valid) begin
         assert (slot_state[dop_frame_slot] == SLOT_BACK);
         assert (!aborted_q[dop_frame_slot] && !taken_q[dop_frame_slot]);
@@ -254,6 +286,9 @@ module fv_ctrl_seq
       cover (state_prev_q[0] == SLOT_FRONT && slot_state[0] == SLOT_FREE);
       cover (dop_frame_valid && other_waiting && dop_frame_slot);
       cover (slot_state == {SLOT_BACK, SLOT_BACK} && taken_q == 2'b00);
+      cover (frame_grant && draining[!frame_slot]);
+      cover (frame_start_i && enable_i && config_valid_i && free_now != 2'b00
+             && free_at_beat == 2'b00);
     end
   end
 

@@ -649,6 +649,7 @@ module tb_ctrl;
   `include "sgr_regs_tb.svh"
   `include "ctrl_tests.svh"
   `include "ctrl_status_tests.svh"
+  `include "ctrl_race_tests.svh"
 
   // MAIN
   initial begin
@@ -661,6 +662,7 @@ module tb_ctrl;
     unique case (test)
       "regs":        test_regs();
       "commit_race": test_commit_race();
+      "request_race": test_request_race();
       "grant":       test_grant();
       "slots":       test_slots();
       "tables":      test_tables();

@@ -1,0 +1,297 @@
+// ENABLE AND SLOT RELEASE AGAINST A FRAME REQUEST
+// Offsets count from the cycle of the frame-start beat that the request
+// stands for. A request is answered with CTRL.ENABLE and the slot states of
+// that cycle.
+int unsigned race_dropped = 0;
+
+task automatic expect_outcome(bit granted, bit expect_grant, int unsigned reason, string what);
+  logic [31:0] status;
+
+  check_eq(granted, expect_grant, {what, ": grant"});
+  race_dropped += granted ? 0 : 1;
+  read_value(ERR_STATUS, status);
+  check_eq(status[reason], !granted, {what, ": refusal reason"});
+  read_expect(FRAMES_DROPPED, race_dropped);
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+endtask
+
+// The offset is the access cycle of the CTRL write less the beat cycle
+task automatic enable_race(bit enabled, int offset, bit expect_grant, string what);
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  int unsigned beat_cycle;
+
+  write_ok(CTRL, enabled ? CTRL_ENABLE : 32'h0);
+  fork
+    begin
+      repeat (offset + 2) next_cycle();
+      apb(1'b1, CTRL, enabled ? 32'h0 : CTRL_ENABLE);
+    end
+    begin
+      repeat (3) next_cycle();
+      beat_cycle = cycle + 1;
+      pulse_start(granted, slot, number, prof);
+    end
+  join
+  check(!apb_err, {what, ": CTRL write refused"});
+  check_eq(apb_done_cycle - beat_cycle, 32'(offset), {what, ": write placement"});
+  if (granted) begin
+    check(!slot, {what, ": slot"});
+    drain_slot(slot);
+  end
+  expect_outcome(granted, expect_grant, ERR_DISABLED, what);
+endtask
+
+// Both slots drain aborted frames at the beat, and slot 0 reads FREE from
+// the beat cycle plus the offset.
+task automatic release_race(int offset, bit expect_grant, string what);
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  int unsigned beat_cycle;
+  int unsigned free_cycle;
+
+  write_ok(CTRL, CTRL_ENABLE);
+  pulse_start(granted, slot, number, prof);
+  check(granted && !slot, {what, ": first frame in slot 0"});
+  pulse_start(granted, slot, number, prof);
+  check(granted && slot, {what, ": second frame in slot 1"});
+  pulse_abort(1'b0);
+  pulse_abort(1'b1);
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+  fork
+    begin
+      repeat (offset + 2) next_cycle();
+      pulse_abort_done(1'b0);
+      free_cycle = cycle;
+    end
+    begin
+      repeat (3) next_cycle();
+      beat_cycle = cycle + 1;
+      next_cycle();
+      sample();
+      check(u_dut.slot_state == {SLOT_FRONT, SLOT_FRONT} || offset <= 0,
+            {what, ": no slot FREE at the beat"});
+      repeat (FRAME_REQ_LATENCY) next_cycle();
+      frame_start = 1'b1;
+      sample();
+      granted = frame_grant;
+      slot    = frame_slot;
+      next_cycle();
+      frame_start = 1'b0;
+    end
+  join
+  check_eq(free_cycle - beat_cycle, 32'(offset), {what, ": release placement"});
+  if (granted) begin
+    check(!slot, {what, ": slot"});
+    expect_slot_states(SLOT_FRONT, SLOT_FRONT, {what, ": granted next to the draining slot"});
+    drain_slot(1'b0);
+  end else begin
+    expect_slot_states(SLOT_FREE, SLOT_FRONT, {what, ": released slot stays FREE"});
+  end
+  pulse_abort_done(1'b1);
+  expect_slot_states(SLOT_FREE, SLOT_FREE, {what, ": both drained"});
+  expect_outcome(granted, expect_grant, ERR_NO_SLOT, what);
+endtask
+
+// Two requests the gap apart, as from one port's frame-start beats. With
+// slot 0 held, the first request takes slot 1 and the second finds no slot,
+// although slot 1 still read FREE in its beat cycle.
+task automatic request_pair(int gap, bit hold, string what);
+  bit          granted[2];
+  bit          slot[2];
+  logic [15:0] number[2];
+  profile_t    prof;
+  int          k;
+
+  write_ok(CTRL, CTRL_ENABLE);
+  if (hold) begin
+    pulse_start(granted[0], slot[0], number[0], prof);
+    check(granted[0] && !slot[0], {what, ": held frame in slot 0"});
+  end
+  next_cycle();
+  k = 0;
+  for (int c = 0; c <= gap; c++) begin
+    frame_start = (c == 0) || (c == gap);
+    sample();
+    if (frame_start) begin
+      granted[k] = frame_grant;
+      slot[k]    = frame_slot;
+      number[k]  = frame_num;
+      k++;
+    end
+    next_cycle();
+  end
+  frame_start = 1'b0;
+
+  check(granted[0], {what, ": first request granted"});
+  check_eq(slot[0], hold, {what, ": first slot"});
+  if (!hold) begin
+    check(slot[1], {what, ": second slot"});
+    check_eq(number[1], number[0] + 1'b1, {what, ": second frame number"});
+  end
+  expect_slot_states(SLOT_FRONT, SLOT_FRONT, {what, ": both slots taken"});
+  drain_slot(1'b0);
+  drain_slot(1'b1);
+  expect_outcome(granted[1], !hold, ERR_NO_SLOT, what);
+endtask
+
+// The offset is the setup cycle of the STATUS read less the beat cycle
+task automatic status_race(int offset, logic [31:0] expected, string what);
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  int unsigned beat_cycle;
+
+  fork
+    begin
+      repeat (offset + 3) next_cycle();
+      apb(1'b0, STATUS, '0);
+    end
+    begin
+      repeat (3) next_cycle();
+      beat_cycle = cycle + 1;
+      pulse_start(granted, slot, number, prof);
+    end
+  join
+  check(granted && !slot, {what, ": grant"});
+  check_eq(apb_done_cycle - beat_cycle, 32'(offset + 1), {what, ": read placement"});
+  check_eq(apb_rdata, expected, what);
+  drain_slot(1'b0);
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+endtask
+
+// Back-to-back APB writes, driven here because the host model leaves a
+// cycle between transfers
+task automatic apb_write_pair(logic [15:0] first_addr, logic [31:0] first_data,
+                              logic [15:0] second_addr, logic [31:0] second_data,
+                              output bit first_err, output bit second_err,
+                              output int unsigned first_cycle);
+  next_cycle();
+  psel    = 1'b1;
+  penable = 1'b0;
+  pwrite  = 1'b1;
+  pstrb   = 4'hF;
+  paddr   = first_addr;
+  pwdata  = first_data;
+  next_cycle();
+  penable = 1'b1;
+  sample();
+  check(pready, "first write of the pair has a wait state");
+  first_err   = pslverr;
+  first_cycle = cycle;
+  next_cycle();
+  penable = 1'b0;
+  paddr   = second_addr;
+  pwdata  = second_data;
+  next_cycle();
+  penable = 1'b1;
+  sample();
+  check(pready, "second write of the pair has a wait state");
+  second_err = pslverr;
+  next_cycle();
+  psel    = 1'b0;
+  penable = 1'b0;
+endtask
+
+task automatic test_request_race();
+  regions_t       regions;
+  profile_words_t words;
+  bit             granted;
+  bit             slot;
+  logic [15:0]    number;
+  profile_t       prof;
+  bit             enable_err;
+  bit             region_err;
+  int unsigned    beat_cycle;
+  int unsigned    enable_cycle;
+  logic [31:0]    aborted;
+
+  regions = make_regions();
+  words   = make_profile(8, 6, 4'h0, 1);
+  reset_dut();
+  configure(words, regions);
+
+  // ENABLE cleared or set around the beat
+  enable_race(1'b1, -1, 1'b0, "ENABLE cleared one cycle before the beat");
+  enable_race(1'b1, 0, 1'b1, "ENABLE cleared in the beat cycle");
+  enable_race(1'b1, 1, 1'b1, "ENABLE cleared one cycle after the beat");
+  enable_race(1'b1, 2, 1'b1, "ENABLE cleared in the request cycle");
+  enable_race(1'b0, -1, 1'b1, "ENABLE set one cycle before the beat");
+  enable_race(1'b0, 0, 1'b0, "ENABLE set in the beat cycle");
+  enable_race(1'b0, 1, 1'b0, "ENABLE set one cycle after the beat");
+  enable_race(1'b0, 2, 1'b0, "ENABLE set in the request cycle");
+
+  // Slot released around the beat
+  release_race(0, 1'b1, "slot FREE from the beat cycle");
+  release_race(1, 1'b0, "slot FREE one cycle after the beat");
+  release_race(2, 1'b0, "slot FREE from the request cycle");
+
+  // Requests one and two cycles apart
+  request_pair(1, 1'b0, "back-to-back requests, both slots FREE");
+  request_pair(1, 1'b1, "back-to-back requests, one slot FREE");
+  request_pair(2, 1'b0, "requests two cycles apart, both slots FREE");
+  request_pair(2, 1'b1, "requests two cycles apart, one slot FREE");
+  request_pair(3, 1'b1, "requests three cycles apart, one slot FREE");
+
+  // STATUS around the grant
+  write_ok(CTRL, CTRL_ENABLE);
+  status_race(1, 32'h01, "STATUS set up one cycle after the beat");
+  status_race(2, 32'h00, "STATUS set up in the grant cycle");
+  status_race(3, 32'h02, "STATUS set up after the grant");
+
+  // A region write in the grant cycle of a frame whose beat saw ENABLE set
+  // is refused, because that frame holds a slot from its beat on.
+  write_ok(CTRL, CTRL_ENABLE);
+  fork
+    begin
+      repeat (2) next_cycle();
+      apb_write_pair(CTRL, 32'h0, CUBE_SIZE, regions.cube_size + 32'h1000, enable_err,
+                     region_err, enable_cycle);
+    end
+    begin
+      repeat (3) next_cycle();
+      beat_cycle = cycle + 1;
+      pulse_start(granted, slot, number, prof);
+    end
+  join
+  check_eq(enable_cycle - beat_cycle, 32'h0, "ENABLE clear placement");
+  check(!enable_err, "ENABLE clear refused");
+  check(granted && !slot, "frame granted after ENABLE was cleared");
+  check(region_err, "region write in the grant cycle not refused");
+  read_expect(CUBE_SIZE, regions.cube_size);
+  read_expect(STATUS, 32'h02);
+  drain_slot(1'b0);
+  read_expect(STATUS, 32'h01);
+  write_ok(CUBE_SIZE, regions.cube_size + 32'h1000);
+  write_ok(CUBE_SIZE, regions.cube_size);
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+
+  // Grant while the other slot drains an aborted frame
+  write_ok(CTRL, CTRL_ENABLE);
+  read_value(FRAMES_ABORTED, aborted);
+  pulse_start(granted, slot, number, prof);
+  check(granted && !slot, "frame in slot 0");
+  pulse_abort(1'b0);
+  pulse_start(granted, slot, number, prof);
+  check(granted && slot, "frame in slot 1 while slot 0 drains");
+  expect_slot_states(SLOT_FRONT, SLOT_FRONT, "slot 0 draining, slot 1 writing");
+  check_eq(ctx[1].frame, number, "slot 1 frame number");
+  pulse_front_done(1'b1);
+  sample();
+  check(dop_frame_valid && dop_frame_slot, "newer frame offered past the draining slot");
+  pulse_abort_done(1'b0);
+  expect_slot_states(SLOT_FREE, SLOT_BACK, "slot 0 drained");
+  take_doppler(1'b1);
+  read_expect(FRAMES_ABORTED, aborted + 1);
+  read_expect(FRAMES_DROPPED, race_dropped);
+endtask
+

@@ -96,7 +96,7 @@ Only figures that a make target measured are listed.
 | CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 98 min 52 s and 7,488 CPU s on a commit before the last two proofs, on a machine loaded by other jobs for the first 45 minutes of the run; the final suite used 8,304 CPU s, about 70 minutes of two idle cores by that count | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-The figures of `make release` were measured on the RTL before the one-port detection list and range FFT delay lines, the ingress split, the Doppler read change and the frame profile taken at the frame-start beat, and `make release` has not been run since. The range FFT unit tests and the ingress port traces gave the same cycle counts before and after the first three changes, and the detection list's shortest path became one cycle shorter. The whole-block synthesis ran on the RTL before the frame profile taken at the frame-start beat, which adds a two-deep copy of the committed profile to control and an assertion to ingress. Everything not measured is listed in Known issues.
+The figures of `make release` were measured on the RTL before the one-port detection list and range FFT delay lines, the ingress split, the Doppler read change and the frame profile taken at the frame-start beat, and `make release` has not been run since. The range FFT unit tests and the ingress port traces gave the same cycle counts before and after the first three changes, and the detection list's shortest path became one cycle shorter. The whole-block synthesis ran on the RTL before the frame profile, `ENABLE` and slot states taken at the frame-start beat, which add a two-deep copy of the committed profile and six flops to control and an assertion to ingress. Everything not measured is listed in Known issues.
 
 ## Release 1.0
 
