@@ -31,7 +31,7 @@ Verification gaps
 - No top-level test sets both abort reasons in one cycle, or reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). No ingress unit test makes both abort reasons happen in one cycle, and the overflow abort's stream flags are checked only at the top level.
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells.
-- Cover points not hit in the whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The cover modules read internal signals of four units by name.
+- Cover points not hit in the last whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The control unit tests added since (``ctrl_request_race`` and ``ctrl_table_share`` in the default, rx4 and rx8 builds) hit the grant while the other slot drains and all seven table parameter sets in a coverage run of their own, so 12 points should remain, but the whole suite has not been run again. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).

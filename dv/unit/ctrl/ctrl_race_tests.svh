@@ -295,3 +295,128 @@ task automatic test_request_race();
   read_expect(FRAMES_DROPPED, race_dropped);
 endtask
 
+// UNIT READ AND APB ACCESS OF ONE TABLE IN ONE CYCLE
+function automatic logic [31:0] unit_data_of(int table_id);
+  unique case (table_id)
+    0:       return 32'(rwin_data);
+    1:       return 32'(dwin_data);
+    2:       return cal_data;
+    default: return 32'(map_data);
+  endcase
+endfunction
+
+function automatic bit both_ports_enabled(int table_id);
+  unique case (table_id)
+    0:       return u_dut.u_tables.u_rwin.unit_rd_en_i && u_dut.u_tables.u_rwin.apb_en_i;
+    1:       return u_dut.u_tables.u_dwin.unit_rd_en_i && u_dut.u_tables.u_dwin.apb_en_i;
+    2:       return u_dut.u_tables.u_cal.unit_rd_en_i && u_dut.u_tables.u_cal.apb_en_i;
+    default: return u_dut.u_tables.u_map.unit_rd_en_i && u_dut.u_tables.u_map.apb_en_i;
+  endcase
+endfunction
+
+task automatic set_unit_read(int table_id, bit enable, bit bank, int index);
+  unique case (table_id)
+    0: begin
+      rwin_rd_en = enable;
+      rwin_bank  = bank;
+      rwin_addr  = RANGE_W'(index);
+    end
+    1: begin
+      dwin_rd_en = enable;
+      dwin_bank  = bank;
+      dwin_addr  = LOOP_W'(index);
+    end
+    2: begin
+      cal_rd_en = enable;
+      cal_bank  = bank;
+      cal_addr  = VCH_W'(index);
+    end
+    default: begin
+      map_rd_en = enable;
+      map_bank  = bank;
+      map_addr  = VCH_W'(index);
+    end
+  endcase
+endtask
+
+// The unit reads the locked bank in the access cycle of an APB read or
+// write of the other bank, at the same index.
+task automatic shared_access(int table_id, bit locked_bank, int index, bit write,
+                             logic [31:0] wdata, string what);
+  logic [31:0] unit_data;
+  bit          both;
+  logic [15:0] addr;
+
+  addr = TABLE_BASE[table_id][!locked_bank] + 16'(4 * index);
+  fork
+    apb(write, addr, wdata);
+    begin
+      wait (psel && penable);
+      set_unit_read(table_id, 1'b1, locked_bank, index);
+      sample();
+      both = both_ports_enabled(table_id);
+      next_cycle();
+      set_unit_read(table_id, 1'b0, locked_bank, index ^ 1);
+      sample();
+      unit_data = unit_data_of(table_id);
+    end
+  join
+  check(both, {what, ": unit and APB not in one cycle"});
+  check(!apb_err, {what, ": APB access refused"});
+  check_eq(apb_waits, write ? 0 : 1, {what, ": wait states"});
+  if (!write) begin
+    check_eq(apb_rdata, table_value(table_id, !locked_bank, index) & TABLE_MASK[table_id],
+             {what, ": APB word"});
+  end
+  check_eq(unit_data, table_value(table_id, locked_bank, index) & TABLE_MASK[table_id],
+           {what, ": unit word"});
+  sample();
+  check_eq(unit_data_of(table_id), unit_data, {what, ": unit word held"});
+endtask
+
+task automatic test_table_share();
+  regions_t       regions;
+  profile_words_t words;
+  bit             granted;
+  bit             slot;
+  logic [15:0]    number;
+  profile_t       prof;
+  int             indices[3];
+  logic [3:0]     banks;
+
+  regions = make_regions();
+  reset_dut();
+
+  for (int t = 0; t < 4; t++) begin
+    indices = '{0, TABLE_LENGTH[t] / 2 + 1, TABLE_LENGTH[t] - 1};
+    foreach (indices[i]) begin
+      for (int b = 0; b < 2; b++) begin
+        table_write(t, b[0], indices[i], table_value(t, b[0], indices[i]));
+      end
+    end
+  end
+
+  // Each bank in turn is locked by a frame and read by the unit while APB
+  // reads and then rewrites the other bank
+  for (int round = 0; round < 2; round++) begin
+    banks = round[0] ? 4'b1010 : 4'b0101;
+    words = make_profile(7, 5, banks, round);
+    configure(words, regions);
+    pulse_start(granted, slot, number, prof);
+    check(granted && !slot, "frame locking the banks granted");
+    for (int t = 0; t < 4; t++) begin
+      indices = '{0, TABLE_LENGTH[t] / 2 + 1, TABLE_LENGTH[t] - 1};
+      foreach (indices[i]) begin
+        string what;
+        logic [31:0] fresh;
+        what  = $sformatf("table %0d bank %0d entry %0d", t, !banks[t], indices[i]);
+        fresh = ~table_value(t, !banks[t], indices[i]);
+        shared_access(t, banks[t], indices[i], 1'b0, '0, {what, " read"});
+        shared_access(t, banks[t], indices[i], 1'b1, fresh, {what, " write"});
+        read_expect(TABLE_BASE[t][!banks[t]] + 16'(4 * indices[i]), fresh & TABLE_MASK[t]);
+        table_write(t, !banks[t], indices[i], table_value(t, !banks[t], indices[i]));
+      end
+    end
+    drain_slot(1'b0);
+  end
+endtask

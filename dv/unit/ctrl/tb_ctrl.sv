@@ -666,6 +666,7 @@ module tb_ctrl;
       "grant":       test_grant();
       "slots":       test_slots();
       "tables":      test_tables();
+      "table_share": test_table_share();
       "regmap":      test_regmap();
       "errors":      test_errors();
       "ecc":         test_ecc();
