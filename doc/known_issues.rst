@@ -28,14 +28,15 @@ Verification gaps
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is tested in the control unit test only. The top-level figure of one corrected read per injected plane buffer word follows from the rules of the ECC section, which state the chirp and tile buffer figures outright.
 - For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, so no test combines an overflow abort with repair on.
-- No top-level test sets both abort reasons in one cycle, or reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). No ingress unit test makes both abort reasons happen in one cycle, and the overflow abort's stream flags are checked only at the top level.
+- No top-level test reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). No ingress unit test makes both abort reasons happen in one cycle, and the overflow abort's stream flags are checked only at the top level. ``abort_both_reasons`` sets both abort reasons at the top level only while the lagging port's frame start and the other port's overflowing chirp start are accepted in the same cycle. One cycle apart, only the first reason is set, so a change of either path's latency in ingress moves the case away from the test's timing, and the test then fails on its abort bits.
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells.
-- Cover points not hit in the whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The cover modules read internal signals of four units by name.
+- Cover points not hit in the whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point, both hit since by ``abort_both_reasons`` in a coverage run of that test alone), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
-- ``CTRL.ENABLE`` and the slot states are read when a frame request reaches the frame sequencer, two cycles after the frame-start beat, while the committed profile is taken as it stood at the beat. An ``ENABLE`` write or a slot release in those two cycles can change whether the frame is granted, which the specification's rule that a request is answered in the cycle of the beat does not allow for. No top-level test makes that race.
+- ``enable_race`` fails. ``CTRL.ENABLE`` is read when a frame request reaches the frame sequencer, two cycles after the frame-start beat, while the committed profile is taken as it stood at the beat. A ``CTRL`` write whose access cycle falls in the cycle of the request or the next one therefore decides the request. A frame requested with ``ENABLE`` at 1 is refused with ``disabled`` when the write clears it (``enable_cleared_0`` and ``enable_cleared_1``), and one requested with ``ENABLE`` at 0 is granted when the write sets it (``enable_set_0``). A write two cycles after the request leaves the answer right. The run stops at the slot check after the third case, because the wrongly refused frames leave slot 0 without a frame.
+- A header B response that frees a slot in the cycle of a frame request or one cycle after it leaves the frame refused, as it must, and both slot cases of ``enable_race`` pass with the ENABLE writes moved out of the race (``+enable_shift=3``). With ``+slot_shift`` the response was also moved before the request: one or two cycles before it the frame is still refused, and only three or more cycles before it is it granted. The specification does not say in which cycle a slot becomes FREE after that B response, so no test requires either outcome there.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
 - Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.

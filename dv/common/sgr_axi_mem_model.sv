@@ -133,6 +133,10 @@ module sgr_axi_mem_model
 
   int unsigned extra_write_latency[NUM_IDS];  // added to the B delay of one ID
   int unsigned extra_write_latency_at[logic [AXI_ID_W+AXI_ADDR_W-1:0]];  // by AWID and address
+  bit park_at[logic [AXI_ID_W+AXI_ADDR_W-1:0]];  // B held until release_write, by AWID and address
+  bit parked_seen = 1'b0;  // a parked burst has all its data
+  bit release_pending = 1'b0;
+  longint unsigned parked_seq;
   int write_log_fd = 0;
   logic [NUM_IDS-1:0] write_log_ids;
 
@@ -226,6 +230,29 @@ module sgr_axi_mem_model
   // Added to the B delay of every write burst with this AWID and address
   function automatic void hold_write(logic [AXI_ID_W-1:0] id, addr_t addr, int unsigned cycles);
     extra_write_latency_at[{id, addr}] = cycles;
+  endfunction
+
+  // The B response of the next write burst with this AWID and address waits for release_write
+  function automatic void park_write(logic [AXI_ID_W-1:0] id, addr_t addr);
+    park_at[{id, addr}] = 1'b1;
+    parked_seen = 1'b0;
+  endfunction
+
+  function automatic bit parked_waiting();
+    return parked_seen && find_seq(b_queue, parked_seq) >= 0;
+  endfunction
+
+  // The parked response goes out with the next free B cycle, ahead of every other one and without
+  // a random stall, so its handshake comes one cycle after the edge that follows this call
+  // while the master holds BREADY high.
+  function automatic void release_write();
+    automatic int k = find_seq(b_queue, parked_seq);
+    if (!parked_seen || k < 0) begin
+      protocol_error("release_write without a parked write burst");
+      return;
+    end
+    b_queue[k].due = cycle;
+    release_pending = 1'b1;
   endfunction
 
   function automatic void clear_errors();
@@ -513,6 +540,12 @@ module sgr_axi_mem_model
           if (extra_write_latency_at.exists({burst.id, burst.addr})) begin
             burst.due += longint'(extra_write_latency_at[{burst.id, burst.addr}]);
           end
+          if (park_at.exists({burst.id, burst.addr})) begin
+            park_at.delete({burst.id, burst.addr});
+            burst.due = '1;
+            parked_seq = burst.seq;
+            parked_seen = 1'b1;
+          end
           b_queue.push_back(burst);
         end
       end
@@ -561,7 +594,9 @@ module sgr_axi_mem_model
         b_busy = 1'b0;
       end
       if (!b_busy) begin
-        automatic int k = stall() ? -1 : pick_response(b_queue, REORDER);
+        automatic int k = release_pending ? find_seq(b_queue, parked_seq) :
+            stall() ? -1 : pick_response(b_queue, REORDER);
+        release_pending = 1'b0;
         if (k >= 0) begin
           if (!b_queue[k].committed) commit_write(b_queue[k]);
           b_queue[k].committed = 1'b1;

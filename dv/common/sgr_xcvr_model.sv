@@ -31,6 +31,7 @@ module sgr_xcvr_model
   int unsigned slot_value[int];  // transmit slot sent instead of the expected one
   int unsigned extra_beats[int];  // beats after TLAST without a chirp start
   bit no_frame_start[int];
+  bit restart[int];  // frame-start bit on this chirp start, as if the next frame began early
 
   // COUNTERS
   int unsigned beats_sent = 0;
@@ -64,6 +65,7 @@ module sgr_xcvr_model
     slot_value.delete();
     extra_beats.delete();
     no_frame_start.delete();
+    restart.delete();
   endfunction
 
   function automatic logic [AXIS_DATA_W-1:0] beat_data(
@@ -127,7 +129,8 @@ module sgr_xcvr_model
         logic [AXIS_USER_W-1:0] user = '0;
         if (k == 0) begin
           user[TUSER_CHIRP_BIT] = 1'b1;
-          user[TUSER_FRAME_BIT] = (c == 0) && !no_frame_start.exists(fault_key(frame, 0));
+          user[TUSER_FRAME_BIT] = ((c == 0) && !no_frame_start.exists(fault_key(frame, 0))) ||
+              restart.exists(key);
           user[TUSER_TX_LSB+:TX_W] = TX_W'(slot);
         end
         m_axis_tvalid_o = 1'b1;

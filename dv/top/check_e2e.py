@@ -560,6 +560,9 @@ def check_segment(run, segment, report):
             if frame.number not in run.aborted[segment]:
                 report(f"segment {segment} frame {frame.number}: aborted in the model, not by the test")
                 failures += 1
+            if frame.number in ring:
+                report(f"segment {segment} frame {frame.number}: aborted, but its header is in the ring")
+                failures += 1
             continue
         if frame.status != "complete":
             continue
@@ -579,8 +582,9 @@ def check_segment(run, segment, report):
             failures += 1
         if number in run.aborted[segment]:
             report(f"segment {segment} frame {number}: aborted by the test, "
-                   f"{'reported done' if number in run.done[segment] else 'not reported done'}")
-            failures += number in run.done[segment]
+                   f"{'reported done' if number in run.done[segment] else 'not reported done'}, "
+                   f"{'header in the ring' if number in ring else 'no header'}")
+            failures += number in run.done[segment] or number in ring
             continue
         if segment < run.segments - 1 and all(k < number for k in run.done[segment]):
             report(f"segment {segment} frame {number}: cut short by the reset that ends the segment")

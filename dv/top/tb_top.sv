@@ -274,6 +274,7 @@ module tb_top;
   bit          fault_drop_tlast    [NUM_PORTS] [int];
   int unsigned fault_slot          [NUM_PORTS] [int];
   int unsigned fault_extra         [NUM_PORTS] [int];
+  bit          fault_restart       [NUM_PORTS] [int];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_xcvr
     sgr_xcvr_model #(
@@ -302,6 +303,7 @@ module tb_top;
         u_xcvr.drop_tlast = fault_drop_tlast[p];
         u_xcvr.slot_value = fault_slot[p];
         u_xcvr.extra_beats = fault_extra[p];
+        u_xcvr.restart = fault_restart[p];
         u_xcvr.send_frame(command_frame, committed[0][3:0], committed[0][7:4], command_chirps);
         ports_done++;
       end
@@ -344,7 +346,10 @@ module tb_top;
   bit handler_busy = 1'b0;
   bit enabled = 1'b0;
   int unsigned requests = 0;  // frame requests the stream has made since the last reset
-  int unsigned refusals = 0;  // of those, made while ENABLE was clear
+  int unsigned refusals = 0;  // of those, made while ENABLE was clear or marked by refuse_next
+  bit refuse_next = 1'b0;  // the next request finds no free slot
+  bit drop_race = 1'b0;  // a scenario checks the counts of the refusal it races
+  int unsigned dropped_interrupts = 0;
   int unsigned granted = 0;  // frame numbers handed out since the last reset
   logic [31:0] frame_shape[int];  // committed profile word 0 of each frame number
   int aborted[int];  // frames the test expects the block to abort
@@ -671,13 +676,14 @@ module tb_top;
     $fwrite(events_fd, "profile %0d %0d", segment, requests);
     for (int k = 0; k < PROFILE_WORDS; k++) $fwrite(events_fd, " %08h", committed[k]);
     $fwrite(events_fd, "\n");
-    if (!enabled) begin
+    if (!enabled || refuse_next) begin
       $fwrite(events_fd, "refuse %0d %0d\n", segment, requests);
       refusals++;
     end else begin
       frame_shape[granted] = committed[0];
       granted++;
     end
+    refuse_next = 1'b0;
     requests++;
   endfunction
 
@@ -748,7 +754,8 @@ module tb_top;
       reg_read(REG_FRAMES_ABORTED, aborted_count);
       $fwrite(events_fd, "dropped %0d err %08h refused %0d aborted %0d\n", segment, value, refused,
               aborted_count);
-      if (refused > refusals || aborted_count > aborted.num()) begin
+      dropped_interrupts++;
+      if (!drop_race && (refused > refusals || aborted_count > aborted.num())) begin
         $fflush();
         $fatal(1, "TEST FAILED frame dropped: %s, %s",
                $sformatf("FRAMES_DROPPED %0d (expected %0d)", refused, refusals),
@@ -1479,6 +1486,8 @@ module tb_top;
       "commit_with_request": run_commit_race(0);
       "commit_after_request": run_commit_race(1);
       "size_change_1024": run_size_change();
+      "enable_race": run_enable_race();
+      "abort_both_reasons": run_abort_both_reasons();
       default: run_feature_scenario(scenario);
     endcase
 

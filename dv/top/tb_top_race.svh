@@ -211,3 +211,296 @@
     if (request >= read_done) fail("frame 1 was requested after frame 0's last chirp was read out");
     if (refill <= read_done) fail("frame 1 chirp 1 starts before frame 0's last chirp is read out");
   endtask
+
+  // ENABLE AND SLOT RELEASE AGAINST FRAME REQUEST
+  // A frame is granted or refused as CTRL.ENABLE and the slots stand in the cycle of its request,
+  // so a CTRL write or the B response that frees a slot after that cycle must not change the
+  // answer. The monitor takes the request, the access cycle of every CTRL write and the first B
+  // response on the point-cloud ID after a release, all from one count.
+  localparam int unsigned REFUSED_CHIRPS = 2;  // a refused frame is cut short, its beats are discarded
+  localparam int unsigned GRANT_SETTLE = 40;  // cycles from the raced event to the register reads
+  localparam logic [31:0] REFUSAL_BITS = 32'h7 << ERR_INVALID_CONFIG;
+
+  bit              grant_monitor = 1'b0;
+  bit              grant_release = 1'b0;
+  longint unsigned grant_clock = 0;
+  longint unsigned grant_request = 0;
+  longint unsigned grant_event = 0;
+  int unsigned     grant_requests = 0;
+  int unsigned     grant_events = 0;
+
+  always @(posedge clk) begin
+    bit frame_start;
+    grant_clock++;
+    frame_start = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tvalid[p] && tready[p] && tuser[p][TUSER_FRAME_BIT]) frame_start = 1'b1;
+    end
+    if (grant_monitor && rst_n) begin
+      if (psel && penable && pready && pwrite && paddr == REG_CTRL) begin
+        grant_event = grant_clock;
+        grant_events++;
+      end
+      if (grant_release && bvalid && bready && bid == AXI_ID_W'(WR_PCLOUD)) begin
+        grant_event = grant_clock;
+        grant_events++;
+        grant_release = 1'b0;
+      end
+      if (frame_start) begin
+        if (grant_requests == 0) grant_request = grant_clock;
+        grant_requests++;
+      end
+    end
+  end
+
+  function automatic int unsigned slot_state(logic [31:0] status, int unsigned slot);
+    return (slot == 0) ? int'(status[2:1]) : int'(status[4:3]);
+  endfunction
+
+  // One frame request with a CTRL write that toggles ENABLE, or with the release of the parked
+  // header B response, offset cycles after it. A granted frame is sent whole and must take the
+  // given slot. A refused one is cut short and must set the given reason bit.
+  task automatic grant_race(string name, int frame, bit release_header, int offset,
+                            bit expect_grant, int unsigned slot, int unsigned reason);
+    logic [31:0] dropped_before;
+    logic [31:0] dropped;
+    logic [31:0] status;
+    logic [31:0] number;
+    logic [31:0] error_status;
+    int unsigned interrupts_before;
+    int unsigned delay;
+    bit observed_grant;
+    longint distance;
+    string event_name = release_header ? "header B response" :
+        enabled ? "ENABLE cleared" : "ENABLE set";
+
+    // +enable_shift and +slot_shift move the raced events later, to probe the block's own latency
+    int shift = 0;
+    if (release_header) void'($value$plusargs("slot_shift=%d", shift));
+    else void'($value$plusargs("enable_shift=%d", shift));
+    offset += shift;
+
+    // The CTRL write's access cycle and the released B response both come on the second edge
+    // after the call.
+    delay = RACE_LEAD - 1 + offset;
+
+    // The handler is held off until the raced event, so that an interrupt cannot delay the write.
+    wait (!handler_busy && !irq);
+    handler_enable = 1'b0;
+    wait (!handler_busy);
+    reg_write(REG_ERR_STATUS, REFUSAL_BITS);
+    reg_read(REG_FRAMES_DROPPED, dropped_before);
+    interrupts_before = dropped_interrupts;
+    refuse_next = release_header && !expect_grant;
+    for (int p = 0; p < NUM_PORTS; p++) port_skew[p] = RACE_LEAD;
+    grant_requests = 0;
+    grant_events = 0;
+    grant_release = 1'b0;
+    drop_race = 1'b1;
+    grant_monitor = 1'b1;
+    @(negedge clk);
+    fork
+      send_frame(frame, expect_grant ? -1 : int'(REFUSED_CHIRPS));
+      begin
+        if (release_header) begin
+          repeat (delay) @(negedge clk);
+          grant_release = 1'b1;
+          u_mem.release_write();
+        end else begin
+          repeat (delay) @(negedge clk);
+          reg_write(REG_CTRL, enabled ? 32'h0 : CTRL_ENABLE);
+          enabled = !enabled;
+        end
+        handler_enable = 1'b1;
+        repeat (GRANT_SETTLE) @(posedge clk);
+        grant_monitor = 1'b0;
+        reg_read(REG_FRAMES_DROPPED, dropped);
+        reg_read(REG_STATUS, status);
+        reg_read(REG_FRAME_NUM, number);
+        reg_read(REG_ERR_STATUS, error_status);
+        observed_grant = (dropped == dropped_before);
+        distance = longint'(grant_event) - longint'(grant_request);
+        $display("figure %s: request in cycle %0d, %s in cycle %0d, offset %0d (intended %0d)",
+                 name, grant_request, event_name, grant_event, distance, offset);
+        $display("figure %s: frame %s, expected %s; FRAMES_DROPPED %0d to %0d, FRAME_NUM %0d, %s",
+                 name, observed_grant ? "granted" : "refused", expect_grant ? "granted" : "refused",
+                 dropped_before, dropped, number[15:0],
+                 $sformatf("STATUS %h, ERR_STATUS %h", status, error_status));
+        $fwrite(events_fd, "grant_race %0d %s offset %0d expected %0d observed %0d\n", segment, name,
+                distance, expect_grant, observed_grant);
+        if (grant_requests != 1 || grant_events != 1) begin
+          fail($sformatf("%s: %0d frame-start cycles and %0d raced events seen, expected one each",
+                         name, grant_requests, grant_events));
+        end else if (distance != longint'(offset)) begin
+          fail($sformatf("%s: %s %0d cycles after the frame request, intended %0d", name, event_name,
+                         distance, offset));
+        end
+        if (observed_grant != expect_grant) begin
+          fail($sformatf("%s: frame %s, expected %s", name, observed_grant ? "granted" : "refused",
+                         expect_grant ? "granted" : "refused"));
+        end else if (expect_grant) begin
+          if (number[15:0] != 16'(frame) || slot_state(status, slot) != 1) begin
+            fail($sformatf("%s: FRAME_NUM %0d and STATUS %h, expected frame %0d in slot %0d FRONT",
+                           name, number[15:0], status, frame, slot));
+          end
+          if ((error_status & REFUSAL_BITS) != 0) begin
+            fail($sformatf("%s: ERR_STATUS %h after a grant", name, error_status));
+          end
+        end else begin
+          if (dropped != dropped_before + 1 || (error_status & REFUSAL_BITS) != 32'h1 << reason) begin
+            fail($sformatf("%s: FRAMES_DROPPED %0d to %0d, ERR_STATUS %h, expected one refusal %s",
+                           name, dropped_before, dropped, error_status,
+                           $sformatf("with bit %0d alone of the refusal bits", reason)));
+          end
+          for (int waited = 0; dropped_interrupts == interrupts_before; waited++) begin
+            @(posedge clk);
+            if (waited == 2000) begin
+              fail($sformatf("%s: no FRAME_DROPPED interrupt", name));
+              break;
+            end
+          end
+        end
+        drop_race = 1'b0;
+      end
+    join
+    for (int p = 0; p < NUM_PORTS; p++) port_skew[p] = 0;
+  endtask
+
+  // Both slots must be held, the given one by its frame's header waiting in memory.
+  task automatic wait_parked(int unsigned slot);
+    logic [31:0] status;
+    for (int waited = 0; !u_mem.parked_waiting() && waited < 1_000_000; waited++) @(posedge clk);
+    reg_read(REG_STATUS, status);
+    if (!u_mem.parked_waiting() || slot_state(status, slot) != 2 || slot_state(status, 1 - slot) == 0)
+    begin
+      fail($sformatf("STATUS %h, parked header %0d, expected slot %0d BACK on its header and %s",
+                     status, u_mem.parked_waiting(), slot, "the other slot taken"));
+    end
+  endtask
+
+  task automatic expect_free(int unsigned slot);
+    logic [31:0] status;
+    reg_read(REG_STATUS, status);
+    if (slot_state(status, slot) != 0) begin
+      fail($sformatf("STATUS %h, slot %0d not FREE after its header B response", status, slot));
+    end
+  endtask
+
+  // ENABLE is cleared 0, 1 and 2 cycles after the request of a frame that must be granted, and
+  // set as many cycles after the request of one that must be refused. The header B responses of
+  // frames 0 and 1, each the last condition for its slot to become FREE, are held until the other
+  // slot is taken and released to arrive 1 and 0 cycles after a request, which must be refused.
+  task automatic run_enable_race();
+    u_mem.park_write(AXI_ID_W'(WR_PCLOUD), RING_BASE);
+
+    grant_race("enable_cleared_0", 0, 1'b0, 0, 1'b1, 0, 0);
+    grant_race("enable_set_0", 100, 1'b0, 0, 1'b0, 0, ERR_DISABLED);
+    grant_race("enable_cleared_1", 1, 1'b0, 1, 1'b1, 1, 0);
+    enable();
+    wait_parked(0);
+    grant_race("slot_freed_1", 101, 1'b1, 1, 1'b0, 0, ERR_NO_FREE_SLOT);
+    expect_free(0);
+
+    // Frame 1's header follows frame 0's records in the ring. It must start a beat, or the
+    // parked burst would not be the header alone.
+    wait_frames(1, 500_000);
+    wait (!handler_busy);
+    if (ring_read[4:0] != 0) begin
+      fail($sformatf("frame 1 header at ring offset %h, not on a beat", ring_read[30:0]));
+    end
+    u_mem.park_write(AXI_ID_W'(WR_PCLOUD), RING_BASE + addr_t'(ring_read[30:0]));
+
+    disable_block();
+    grant_race("enable_set_1", 102, 1'b0, 1, 1'b0, 0, ERR_DISABLED);
+    grant_race("enable_cleared_2", 2, 1'b0, 2, 1'b1, 0, 0);
+    enable();
+    wait_parked(1);
+    grant_race("slot_freed_0", 103, 1'b1, 0, 1'b0, 0, ERR_NO_FREE_SLOT);
+    expect_free(1);
+
+    wait_frames(2, 500_000);
+    disable_block();
+    grant_race("enable_set_2", 104, 1'b0, 2, 1'b0, 0, ERR_DISABLED);
+    finish(3, 6);
+  endtask
+
+  // BOTH ABORT REASONS
+  // The last port lags by a chirp period plus BOTH_OFFSET cycles and starts the next frame on its
+  // chirp 1, which aborts the frame early, in the cycle in which the other ports start chirp 2 into
+  // the chirp-buffer half that the lagging port's chirp 0 still holds, which aborts it by overflow.
+  // ENABLE is cleared first, so the new frame is refused and the other ports join it with a frame
+  // start on their chirp 3. A good frame follows.
+  localparam int BOTH_OFFSET = 0;  // frame start on the last port less the overflowing chirp start
+  localparam int unsigned BOTH_CHIRPS = 4;
+
+  bit              both_monitor = 1'b0;
+  longint unsigned both_clock = 0;
+  int unsigned     both_chirps[NUM_PORTS];
+  longint unsigned both_overflow = 0;
+  longint unsigned both_restart = 0;
+
+  always @(posedge clk) begin
+    both_clock++;
+    if (both_monitor && rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (tvalid[p] && tready[p] && tuser[p][TUSER_CHIRP_BIT]) begin
+          if (p == 0 && both_chirps[p] == 2) both_overflow = both_clock;
+          if (p == NUM_PORTS - 1 && both_chirps[p] == 1 && tuser[p][TUSER_FRAME_BIT]) begin
+            both_restart = both_clock;
+          end
+          both_chirps[p]++;
+        end
+      end
+    end
+  end
+
+  task automatic run_abort_both_reasons();
+    int offset = BOTH_OFFSET;
+    logic [31:0] value;
+    longint distance;
+    if (NUM_PORTS < 2) $fatal(1, "TEST FAILED both abort reasons need a lagging port");
+    void'($value$plusargs("abort_offset=%d", offset));
+
+    reg_write(REG_ERR_STATUS, 32'hffff_ffff);
+    port_skew[NUM_PORTS-1] = int'(chirp_period) + offset;
+    fault_restart[NUM_PORTS-1][g_xcvr[0].u_xcvr.fault_key(0, 1)] = 1'b1;
+    for (int p = 0; p < NUM_PORTS - 1; p++) fault_restart[p][g_xcvr[0].u_xcvr.fault_key(0, 3)] = 1'b1;
+    $fwrite(events_fd, "skew %0d limit %0d\n", port_skew[NUM_PORTS-1],
+            2 * chirp_period - (beat_interval << 7) - (128 * NUM_RX / 2));
+    expect_abort(0);
+    foreach (both_chirps[p]) both_chirps[p] = 0;
+    both_monitor = 1'b1;
+    fork
+      send_frame(0, BOTH_CHIRPS);
+      begin
+        repeat (chirp_period) @(negedge clk);
+        disable_block();
+        note_request();
+      end
+    join
+    both_monitor = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_skew[p] = 0;
+      fault_restart[p].delete();
+    end
+
+    distance = longint'(both_restart) - longint'(both_overflow);
+    $display("figure port 0 starts chirp 2 in cycle %0d, port %0d starts the next frame in cycle %0d, %s",
+             both_overflow, NUM_PORTS - 1, both_restart,
+             $sformatf("offset %0d (intended %0d)", distance, offset));
+    if (both_overflow == 0 || both_restart == 0 || distance != longint'(offset)) begin
+      fail("the frame start and the overflowing chirp start were not at the intended offset");
+    end
+    reg_read(REG_ERR_STATUS, value);
+    $display("figure ERR_STATUS %h after the abort: abort_early_start %0d, abort_overflow %0d",
+             value, value[ERR_ABORT_EARLY_START], value[ERR_ABORT_OVERFLOW]);
+    reg_read(REG_FRAMES_ABORTED, value);
+    if (value != 1) fail($sformatf("FRAMES_ABORTED %0d after the abort, expected 1", value));
+
+    enable();
+    send_frame(1);
+    finish(1, 2, 1);
+    check_abort_bits(32'h1 << ERR_ABORT_EARLY_START | 32'h1 << ERR_ABORT_OVERFLOW);
+    reg_read(REG_ERR_STATUS, value);
+    if (!value[ERR_DISABLED]) fail($sformatf("ERR_STATUS %h, the refused frame did not set disabled", value));
+  endtask
