@@ -555,8 +555,8 @@ Read after handover
 A Doppler read of a slot must not start before every cube write of that slot has its B response. These proofs carry the chain:
 
 - The cube writer raises ``front_done_o`` for a slot only after every accepted burst of that slot has ``wr_done_i`` (cube writer, once task).
-- The memory port raises ``wr_done_o`` for a write client only after a B response with that client's ID that it has not yet reported (memory-port proof, bounded at depth 20).
-- The memory port raises the ``n``-th ``wr_done_o`` of a write client only after its ID has had as many B responses as the pieces of the client's first ``n`` requests. B responses of one ID return in AW order, so the ``n``-th completion belongs to the ``n``-th request (memory-port order task, bounded at depth 14).
+- The memory port raises ``wr_done_o`` for a write client only after a B response with that client's ID that it has not yet reported (memory-port ``writes`` task, bounded at depth 37).
+- The memory port raises the ``n``-th ``wr_done_o`` of a write client only after its ID has had as many B responses as the pieces of the client's first ``n`` requests. B responses of one ID return in AW order, so the ``n``-th completion belongs to the ``n``-th request (memory-port ``order`` task, bounded at depth 14).
 - The frame sequencer moves a slot from FRONT to BACK only after ``front_done`` for it with no abort, and offers a frame to the Doppler engine only from BACK (frame-sequencer proof).
 - The Doppler engine reads the cube of a slot only while it holds the slot, from the frame handshake to the watermark of ``N`` (Doppler engine proof).
 
@@ -565,11 +565,15 @@ The memory-port links are bounded. The engine proof assumes that a slot is offer
 Memory port depth
 ~~~~~~~~~~~~~~~~~
 
-The memory-port proof stays bounded at depth 20. A cover run shows the Doppler client holding 8 tags at step 13, 12 at step 19 and 16 at step 25, and not yet 24 by step 32 (2 minutes 39 seconds of one core). At that rate all 24 tags need a depth of about 37. The bounded proof already takes about 400 seconds at depth 20, so a depth at which the client can hold all 24 tags does not fit in the five-minute budget of a proof.
+The memory-port proof is split by side. The read side never reads write-side state, and the write side depends on the read side only through the read error flag, which holds a failing B response back while a read error takes the error log. The ``tags`` task therefore keeps only the read environment and the read-tag properties, and is bounded at depth 20. The ``writes`` and ``order`` tasks keep only the write environment and take the read error flag as a free input, and are bounded at depths 37 and 14. The ``cover`` task keeps the whole environment.
 
-An unbounded proof was tried on the same harness and did not close:
+A granted read request stays in the split stage until its last piece is loaded on AR, and no request is granted meanwhile. A request that crosses 4 KiB puts two pieces on AR in three cycles, which is the fastest rate at which a client takes tags. The Doppler client therefore holds 16 tags at step 25 at the earliest and all 24 at step 37, which the ``tag_limit`` cover reaches (read environment only, 25 s). An environment that requests every cycle and holds every R response reaches the limit no sooner, so a bounded read-tag proof that sees the limit needs depth 37.
 
-- ``abc pdr`` ran for 1,500 s of one core without a result.
-- k-induction (yices, k = 6) fails its step within seconds on the write-completion property. The harness has invariants for the read tags only, and the write slots, the per-ID order queues and the B queue would need their own.
+The ``tags`` task takes 172 s of one core at depth 20, and its last steps take 20 to 45 s each and grow with depth, so depth 37 does not fit the budget of a proof. Unbounded proofs were tried and did not close:
 
-The order of write completions is a separate task (``order``) that keeps only its own property, bounded at depth 14. A cover reaches the completion of a picked request at step 6.
+- ``abc pdr`` ran 1,500 s on the whole harness without a result. On the read side alone it proved 104 of the 118 assertions in its first 12 minutes and none in the next 8, and it was stopped with the rest open.
+- k-induction on the read side with the helper invariants did not finish its step before it was stopped (yices and boolector at k = 1 after 4 to 5 minutes, yices at k = 4 after 11 minutes).
+- For the write side we wrote invariants for the write slots (client and order-queue position of each busy slot, both ways), the per-client order queues, the B queue and the place of the picked request in its queue. k-induction did not finish its step before it was stopped (yices and bitwuzla, k = 1 and 2, after 2 to 10 minutes per run), with or without a count of the busy slots. These invariants are not in the harness.
+- The write-completion property counts B responses not yet reported in 6 bits. The count gains one for each request that crosses 4 KiB, because such a request has two B responses and one completion, so the property holds only for fewer than 64 such requests (about 190 cycles). An unbounded proof must restate it, for example from the order task's counts.
+
+The ``order`` task keeps only the order property. A cover reaches the completion of a picked request at step 6.

@@ -22,9 +22,9 @@ Targets missed or not measured
 Verification gaps
 -----------------
 
-- The memory-port proof in ``make formal`` is bounded at depth 20, and the check that write completions follow each client's request order at depth 14. A cover reaches 16 Doppler tags at step 25 and not 24 by step 32, so the 24-tag limit needs a depth of about 37, which does not fit the five-minute budget of a proof. An unbounded proof was tried: ``abc pdr`` ran 1,500 s of one core without a result, and k-induction (yices, k = 6) fails its step on the write-completion property within seconds, because the harness has no invariants for the write slots, order queues and B queue. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
+- The memory-port read-tag proof in ``make formal`` is bounded at depth 20, and the Doppler client needs 37 steps to hold all 24 of its tags. The port takes at most two tags in three cycles (a request that crosses 4 KiB), so no environment reaches the limit sooner, and the ``tag_limit`` cover reaches it at step 37. The read-tag task takes 172 s of one core at depth 20 and its last steps take 20 to 45 s each and grow with depth, so depth 37 does not fit the budget of a proof. Write completions are bounded at depth 37 and their order per client at depth 14, both on the write side alone. Unbounded proofs did not close. ``abc pdr`` on the read side alone proved 104 of its 118 assertions in 12 minutes and no more in the next 8. k-induction did not finish its step in runs of 2 to 11 minutes, on the read side with its helper invariants (yices at k = 1 and 4, boolector at k = 1) and on the write side with invariants written for the write slots, order queues, B queue and the picked request (yices and bitwuzla, k = 1 and 2). Those write-side invariants are not in the harness. The completion property counts unreported B responses in 6 bits, and the count gains one for each request that crosses 4 KiB, so it holds only for fewer than 64 such requests (about 190 cycles) and must be restated for an unbounded proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
 - The cube writer proofs cut away the tile buffer and tie ``abort_i`` low, so the data in each beat, aborted frames and tile ECC are not proved. The Doppler engine proof runs at ``NUM_RX = 4``, ``L = 32`` and ``N`` of 128 or 256, and cuts away the compute lanes, power unit, plane buffers and writer, so it sees write-back where a plane buffer is handed to the writer. The writer's burst addresses are checked only by the bound checker in the Doppler unit tests.
-- The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 20 for completions per B response, 14 for their order per client).
+- The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 37 for completions per B response, 14 for their order per client).
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is tested in the control unit test only. The top-level figure of one corrected read per injected plane buffer word follows from the rules of the ECC section, which state the chirp and tile buffer figures outright.
 - For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, so no test combines an overflow abort with repair on.
@@ -40,7 +40,7 @@ Verification gaps
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
 - Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
-- The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
+- The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port tasks took 355 s of one core here (read tags 172 s, write completions 51 s, their order 87 s, the two covers 45 s), against 305 s for the earlier whole-port proof, order task and cover. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
 - The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with the detection list and the control unit as netlists inside the RTL of the rest of the block. The point-cloud writer and ingress were synthesized for it but not run. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.

@@ -307,6 +307,7 @@ module fv_mem_port
       assume (pick_client_i == pick_client_q);
     end
     if (rst_ni) begin
+`ifndef FV_TAG_TASK
       for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
         if (wr_req_valid_i[c]) begin
           assume (wr_req_i[c].addr[BEAT_LSB-1:0] == '0);
@@ -315,6 +316,7 @@ module fv_mem_port
           assume (wr_req_valid_i[c] && wr_req_i[c] == wr_req_q[c]);
         end
       end
+`endif
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
         if (rd_req_valid_i[c]) begin
           assume (rd_req_i[c].addr[BEAT_LSB-1:0] == '0);
@@ -323,6 +325,7 @@ module fv_mem_port
           assume (rd_req_valid_i[c] && rd_req_i[c] == rd_req_q[c]);
         end
       end
+`ifndef FV_WRITE_TASK
       if (m_axi_rvalid_i) begin
         assume (out_q[m_axi_rid_i]);
         assume (m_axi_rlast_i == (left_q[m_axi_rid_i] == '0));
@@ -331,6 +334,8 @@ module fv_mem_port
         assume (m_axi_rvalid_i && m_axi_rid_i == rid_q && m_axi_rlast_i == rlast_q);
         assume (m_axi_rresp_i == rresp_q);
       end
+`endif
+`ifndef FV_TAG_TASK
       if (m_axi_bvalid_i) begin
         assume (m_axi_bid_i < AXI_ID_W'(NUM_WR_CLIENTS));
         assume (writes_q[m_axi_bid_i[1:0]] != '0);
@@ -338,11 +343,12 @@ module fv_mem_port
       if (b_wait_q) begin
         assume (m_axi_bvalid_i && m_axi_bid_i == bid_q && m_axi_bresp_i == bresp_q);
       end
+`endif
     end
   end
 
   // PROPERTIES
-`ifndef FV_ORDER_TASK
+`ifndef FV_WRITE_TASK
   always_comb begin
     if (rst_ni && past_valid_q) begin
       if (arvalid) begin
@@ -350,14 +356,22 @@ module fv_mem_port
         assert ({1'b0, araddr[PAGE_LSB-1:BEAT_LSB]} + arlen < 8'd128);
         assert (32'(arlen) < MAX_BURST);
       end
-      if (awvalid) begin
-        assert ({1'b0, awaddr[PAGE_LSB-1:BEAT_LSB]} + awlen < 8'd128);
-        assert (32'(awlen) < MAX_BURST);
-      end
       assert (32'(held[RD_DOPPLER]) <= DOPPLER_TAGS);
       assert (32'(held[RD_ANGLE]) <= ANGLE_TAGS);
       assert (rd_resp_valid == (resp_due_q[1] ? NUM_RD_CLIENTS'(1) << resp_client_q[1] : '0));
       assert (u_dut.tag_busy_q == (out_q | freeing_q | (arvalid ? NUM_TAGS'(1) << arid : '0)));
+    end
+  end
+
+`endif
+`ifndef FV_TAG_TASK
+`ifndef FV_ORDER_TASK
+  always_comb begin
+    if (rst_ni && past_valid_q) begin
+      if (awvalid) begin
+        assert ({1'b0, awaddr[PAGE_LSB-1:BEAT_LSB]} + awlen < 8'd128);
+        assert (32'(awlen) < MAX_BURST);
+      end
       for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
         if (wr_done[c]) begin
           assert (unreported_q[c] != '0);
@@ -375,9 +389,12 @@ module fv_mem_port
       end
     end
   end
+
+`endif
 `endif
 
   // REACHABILITY
+`ifndef FV_TAG_TASK
   always_comb begin
     if (rst_ni && past_valid_q) begin
       cover (ar_fire && u_dut.rs_valid_q && u_dut.rs_cut_q.split);
@@ -389,7 +406,18 @@ module fv_mem_port
     end
   end
 
-`ifndef FV_ORDER_TASK
+`else
+  // A split read request takes three cycles to pass the split stage, so the
+  // Doppler limit is reached no sooner than step 37. The write side has no
+  // path into the read side and runs without its environment here.
+  always_comb begin
+    if (rst_ni && past_valid_q) begin
+      cover (32'(held[RD_DOPPLER]) == DOPPLER_TAGS);
+    end
+  end
+`endif
+
+`ifndef FV_WRITE_TASK
   // HELPER INVARIANTS
   // Internal invariants, checked alongside the properties. They are what an
   // induction proof needs, which the solvers did not close in ten minutes.
@@ -438,6 +466,14 @@ module fv_mem_port
           assert (u_dut.rs_cut_q.next_addr[PAGE_LSB-1:0] == '0);
         end
       end
+    end
+  end
+
+`endif
+`ifndef FV_TAG_TASK
+`ifndef FV_ORDER_TASK
+  always_comb begin
+    if (rst_ni && past_valid_q) begin
       if (u_dut.ws_valid_q) begin
         assert ({1'b0, u_dut.ws_cut_q.addr[PAGE_LSB-1:BEAT_LSB]} + u_dut.ws_cut_q.len < 8'd128);
         if (u_dut.ws_cut_q.split) begin
@@ -447,6 +483,7 @@ module fv_mem_port
     end
   end
 
+`endif
 `endif
 
 endmodule

@@ -1,26 +1,44 @@
 [tasks]
-bmc
+tags
+writes
 order
 cover
+tag_limit
 
 [options]
-bmc: mode bmc
-bmc: depth 20
-bmc: timeout 900
+tags: mode bmc
+tags: depth 20
+tags: timeout 900
+writes: mode bmc
+writes: depth 37
+writes: timeout 600
 order: mode bmc
 order: depth 14
 order: timeout 600
 cover: mode cover
 cover: depth 20
+tag_limit: mode cover
+tag_limit: depth 40
 
 [engines]
-smtbmc bitwuzla
+~tag_limit: smtbmc bitwuzla
+tag_limit: smtbmc yices
 
 [script]
-bmc: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
-order: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_ORDER_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
+tags: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_TAG_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
+writes: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_WRITE_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
+order: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_WRITE_TASK -D FV_ORDER_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
 cover: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
+tag_limit: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_TAG_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
 prep -top fv_mem_port
+# The write tasks take the read error flag as a free input. It only holds a
+# failing B response back while a read error takes the error log.
+writes: flatten
+writes: cutpoint w:u_dut.r_error
+writes: opt_clean
+order: flatten
+order: cutpoint w:u_dut.r_error
+order: opt_clean
 
 [files]
 rtl/sgr_config.svh

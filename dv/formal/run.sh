@@ -17,13 +17,15 @@ done
 # Each line gives the sby file, its task and the depth the result covers. The
 # longest proof comes first, and the others share the remaining cores.
 proofs=(
-  "mem_port bmc 20"
+  "mem_port tags 20"
   "mem_port order 14"
   "det_list prove unbounded(k=4)"
   "det_list cover 20"
   "ctrl_seq prove unbounded(pdr)"
   "ctrl_seq cover 16"
   "mem_port cover 20"
+  "mem_port writes 37"
+  "mem_port tag_limit reached(37)"
   "repair_taper control unbounded(k=1)"
   "repair_taper data unbounded(k=1)"
   "cube_writer once unbounded(k=3)"
