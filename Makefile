@@ -70,8 +70,10 @@ synth:
 
 # GATE-LEVEL SIMULATION
 # The netlist that make synth wrote, with the platform's cell models and our
-# own RAM macro models. gates runs one test in Verilator from random initial
-# state, and gates_reset runs the netlist in Icarus from X through reset.
+# own RAM macro models. Verilator runs take our copy of the sequential cells.
+# gates runs one test in Verilator from random initial state, gates_pair runs
+# it with the unit's RTL and netlist side by side, and gates_reset runs the
+# netlist in Icarus from X through reset.
 GATES_NETLIST ?= $(SYN_WORK)/results/asap7/$(SGR_TOP)_$(SGR_BUILD)/base/1_2_yosys.v
 GATES_TEST_sgr_top := dv/top/e2e_small.f
 GATES_TEST_sgr_det_list := dv/gates/det_list.f
@@ -80,10 +82,13 @@ GATES_RESET_sgr_det_list := dv/gates/tb_gates_det_list.sv
 GATES_TEST ?= $(GATES_TEST_$(SGR_TOP))
 GATES_RESET ?= $(GATES_RESET_$(SGR_TOP))
 
-.PHONY: gates gates_reset
+.PHONY: gates gates_pair gates_reset
 
 gates:
 	$(TIMED) scripts/gates.sh sim $(GATES_NETLIST) $(GATES_TEST) $(SGR_BUILD)
+
+gates_pair:
+	$(TIMED) scripts/gates.sh pair $(GATES_NETLIST) $(GATES_TEST) $(SGR_BUILD)
 
 gates_reset:
 	$(TIMED) scripts/gates.sh reset $(GATES_NETLIST) $(GATES_RESET) $(SGR_BUILD)

@@ -4,7 +4,7 @@ set -uo pipefail
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 
-usage="usage: gates.sh sim|reset <netlist> <test.f or testbench.sv> [build]"
+usage="usage: gates.sh sim|pair|reset <netlist> <test.f or testbench.sv> [build]"
 mode=${1:?$usage}
 netlist=$(realpath -e "${2:?$usage}") || {
   echo "FAIL no netlist $2"
@@ -49,13 +49,43 @@ module=$(sed -n 's/^module[[:space:]]\+\([A-Za-z0-9_]\+\).*/\1/p' "$netlist" | h
 models=("$netlist" "$cells"/*RVT*.v "$cells/empty.v" "$ROOT"/dv/unit/common/asap7/*.sv)
 
 case $mode in
-  sim)
+  sim | pair)
     # A build list of the netlist in a tree of its own, which run_test.sh
     # takes instead of rtl/. The test's own build must name the same list.
     tree=$work/rtl
+    [[ $mode == pair ]] && tree=$work/pair/rtl
+    [[ ${GATES_CELLS:-} == platform ]] && tree=${tree%/rtl}/platform/rtl
     rm -rf "$tree"
     mkdir -p "$tree"
     ln -s "$ROOT"/rtl/*.svh "$tree"/
+
+    # Verilator writes the state of the platform's flop UDPs with blocking
+    # assignments at the clock edge, so RTL that samples a netlist output
+    # could see the new value in the edge that sets it. Verilator runs take
+    # our copy of the sequential cells instead, whose flops update with
+    # nonblocking writes like RTL flops.
+    # GATES_CELLS=platform keeps the platform's models, to show the race.
+    if [[ ${GATES_CELLS:-} != platform ]]; then
+      dv/gates/gen_seq_cells.py --check --cells "$cells" ||
+        fail "sequential cell models out of date" 2
+      models=("$netlist")
+      for file in "$cells"/*RVT*.v; do
+        [[ $file == *_SEQ_* ]] || models+=("$file")
+      done
+      models+=("$ROOT/dv/gates/asap7_seq_cells.v" "$cells/empty.v" "$ROOT"/dv/unit/common/asap7/*.sv)
+    fi
+
+    # Pair mode keeps the unit's RTL in charge of the block and runs the
+    # netlist beside it on the same inputs, to find the first output where
+    # the two differ.
+    if [[ $mode == pair ]]; then
+      [[ -f rtl/$module.sv ]] || fail "no RTL file rtl/$module.sv" 2
+      dv/gates/pair_wrapper.py "$netlist" "rtl/$module.sv" "$tree/pair" ||
+        fail "cannot wrap $module" 2
+      models[0]=$tree/pair/$module.sv
+      models+=("$tree/pair/${module}_rtl.sv" "$tree/pair/${module}_gates.v")
+    fi
+
     # A unit netlist runs inside the RTL of the rest of the block.
     {
       grep -v -e '^+incdir+' -e "^rtl/$module\.sv\$" <<<"$items" | sed "s#^rtl/#$ROOT/rtl/#"
@@ -65,9 +95,19 @@ case $mode in
 
     # The model is compiled in several parts instead of one file, so that the
     # code of a large netlist does not go through one compiler run.
-    RTL_ROOT=$tree BUILD_ROOT=build/gates/$tag \
+    root=build/gates/$tag
+    [[ $mode == pair ]] && root=$root/pair
+    [[ ${GATES_CELLS:-} == platform ]] && root=$root/platform
+    RTL_ROOT=$tree BUILD_ROOT=$root \
       SIM_FLAGS="-MAKEFLAGS VM_PARALLEL_BUILDS=1 -Wno-TIMESCALEMOD -Wno-SPECIFYIGN ${SIM_FLAGS:-}" \
       scripts/run_test.sh "$target"
+    status=$?
+    if [[ $mode == pair ]]; then
+      log=$root/$(basename "$target" .f)/sim.log
+      grep -q 'GATES PAIR 0 mismatches' "$log" || fail "netlist differs from RTL, see $log"
+      [[ $status -eq 0 ]] && echo "PASS gates pair $target, no output of $module differs"
+    fi
+    exit "$status"
     ;;
 
   reset)
