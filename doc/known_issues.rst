@@ -43,9 +43,7 @@ Verification gaps
 - The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
-- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with the detection list and the control unit as netlists inside the RTL of the rest of the block. The point-cloud writer and ingress were synthesized for it but not run. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
-- ``make gates`` with the memory port as gates fails ``e2e_small`` at cycle 6,510 on an AXI protocol error. Verilator evaluates the ASAP7 flop models with blocking writes at the clock edge, so ``sgr_axi_mem_model`` reads the new ``AWVALID`` together with the old ``AWID``, ``AWADDR`` and ``AWLEN``. The memory-port netlist is therefore not checked by this run, and the same race may reach any RTL unit that samples a netlist's outputs.
-- ``make gates`` with the cube writer as gates fails ``e2e_small``: the range cube differs from the reference model from the first sample, and frames finish 635 to 1,631 cycles later than on the RTL. The cause is not known, so a mismatch between the cube writer's RTL and its netlist is not ruled out.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as a netlist inside the RTL of the rest of the block. Repair, CFAR, the range FFT, the angle engine and the Doppler engine have not run as gates. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
 - The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
@@ -65,3 +63,5 @@ Weaknesses found by review or reading
 - The point-cloud writer takes one record every three cycles, against the plan's two, because its free-space count is pipelined.
 - The memory port uses the synchronized reset as data in its read and write eligibility and in ``RREADY``, so its grant paths go through gates that the reset tree also drives. Before placement that tree is unbuffered, which is why ``make synth`` leaves the reset synchronizer out of timing, and the paths are timed only after placement buffers the tree.
 - The control unit grants frames with region checks that are two cycles old. No APB sequence can expose this, and an assertion watches for it.
+- Verilator gate-level runs take a copy of the ASAP7 sequential cells whose flops update with nonblocking writes, because Verilator writes the state of the platform's UDPs with blocking writes and RTL beside a netlist could read a flop's new value in the edge that sets it. The copy keeps RTL and netlist flops free of races only while the netlist's clock reaches its flops through combinational cells, with no clock gate or divider, which holds for every netlist of ``make synth`` so far. It also does not model the release of reset while set is held on the asynchronous flop cell, a case that synthesis does not produce because it ties one of the two. ``make gates_reset`` still uses the platform's models, because it checks their handling of X, so a macro model inside a netlist could still see a flop's new value there.
+- ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.

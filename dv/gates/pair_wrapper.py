@@ -3,12 +3,15 @@
 
 The wrapper takes the unit's name and ports, drives the block from the RTL
 and compares every netlist output with the RTL on each falling clock edge
-once reset is released.
+once reset is released. Outputs that hold state without a reset, such as
+read data, are compared only while they are valid, as listed in
+pair_qualifiers.txt.
 """
 
 import argparse
 import pathlib
 import re
+import sys
 
 LIMIT = 20  # mismatches printed per port
 
@@ -16,11 +19,21 @@ LIMIT = 20  # mismatches printed per port
 def ports(netlist):
     header = re.search(r"^module\s+(\w+)\s*\(", netlist, re.M)
     body = netlist[header.end():netlist.index("endmodule", header.end())]
-    found = []
-    for direction, width, name in re.findall(
-            r"^\s*(input|output)\s+(\[\d+:\d+\])?\s*(\w+)\s*;", body, re.M):
-        found.append((direction, width, name))
+    found = re.findall(r"^\s*(input|output)\s+(\[\d+:\d+\])?\s*(\w+)\s*;", body, re.M)
     return header.group(1), found
+
+
+def qualifiers(module):
+    """Slices and conditions of the outputs that are not always compared."""
+    table = {}
+    path = pathlib.Path(__file__).with_name("pair_qualifiers.txt")
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        unit, port, bits, condition = line.split(None, 3)
+        if unit == module:
+            table.setdefault(port, []).append(("" if bits == "-" else bits, condition))
+    return table
 
 
 def rename(text, old, new):
@@ -54,6 +67,7 @@ def main():
     for width, name in outputs:
         lines.append(f"  logic {width + ' ' if width else ''}gates_{name};")
     lines.append("  int unsigned mismatches = 0;")
+    lines.append("  longint unsigned cycle = 0;  // rising edges from time 0")
     lines.append("  logic [1:0] settled = '0;")
     lines.append("")
     lines.append(f"  {module}_rtl u_rtl (.*);")
@@ -66,17 +80,26 @@ def main():
     lines.append("")
 
     # COMPARE
+    lines.append(f"  always @(posedge {args.clock}) cycle <= cycle + 1;")
+    lines.append("")
     lines.append(f"  always @(negedge {args.clock}) begin")
     lines.append(f"    settled <= {args.reset} ? {{settled[0], 1'b1}} : 2'b00;")
     lines.append("    if (settled[1]) begin")
+    table = qualifiers(module)
+    unknown = set(table) - {name for width, name in outputs}
+    if unknown:
+        sys.exit(f"pair_qualifiers.txt names no output of {module}: {', '.join(sorted(unknown))}")
     for width, name in outputs:
-        lines.append(f"      if (gates_{name} !== {name}) begin")
-        lines.append("        mismatches++;")
-        lines.append(f"        if (count_{name} < {LIMIT})")
-        lines.append(f"          $display(\"GATES MISMATCH %0t {name} rtl %h gates %h diff %h\", "
-                     f"$time, {name}, gates_{name}, {name} ^ gates_{name});")
-        lines.append(f"        count_{name}++;")
-        lines.append("      end")
+        for bits, condition in table.get(name, [("", "1'b1")]):
+            rtl, gates = f"{name}{bits}", f"gates_{name}{bits}"
+            test = f"{gates} !== {rtl}" if condition == "1'b1" else f"({condition}) && {gates} !== {rtl}"
+            lines.append(f"      if ({test}) begin")
+            lines.append("        mismatches++;")
+            lines.append(f"        if (count_{name} < {LIMIT})")
+            lines.append(f"          $display(\"GATES MISMATCH cycle %0d {rtl} rtl %h gates %h diff %h\", "
+                         f"cycle, {rtl}, {gates}, {rtl} ^ {gates});")
+            lines.append(f"        count_{name}++;")
+            lines.append("      end")
     lines.append("    end")
     lines.append("  end")
     lines.append("")
