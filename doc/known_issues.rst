@@ -43,7 +43,7 @@ Verification gaps
 - The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
-- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as a netlist inside the RTL of the rest of the block. Repair, CFAR, the range FFT, the angle engine and the Doppler engine have not run as gates. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it. Repair, CFAR, the range FFT, the angle engine and the Doppler engine have not run as gates. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
 - The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
