@@ -102,10 +102,10 @@ case $mode in
       SIM_FLAGS="-MAKEFLAGS VM_PARALLEL_BUILDS=1 -Wno-TIMESCALEMOD -Wno-SPECIFYIGN ${SIM_FLAGS:-}" \
       scripts/run_test.sh "$target"
     status=$?
-    if [[ $mode == pair ]]; then
+    if [[ $mode == pair && $status -eq 0 ]]; then
       log=$root/$(basename "$target" .f)/sim.log
       grep -q 'GATES PAIR 0 mismatches' "$log" || fail "netlist differs from RTL, see $log"
-      [[ $status -eq 0 ]] && echo "PASS gates pair $target, no output of $module differs"
+      echo "PASS gates pair $target, no output of $module differs"
     fi
     exit "$status"
     ;;
