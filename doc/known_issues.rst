@@ -65,4 +65,4 @@ Weaknesses found by review or reading
 - The control unit grants frames with region checks that are two cycles old. No APB sequence can expose this, and an assertion watches for it.
 - Verilator gate-level runs take a copy of the ASAP7 sequential cells whose flops update with nonblocking writes, because Verilator writes the state of the platform's UDPs with blocking writes and RTL beside a netlist could read a flop's new value in the edge that sets it. The copy keeps RTL and netlist flops free of races only while the netlist's clock reaches its flops through combinational cells, with no clock gate or divider, which holds for every netlist of ``make synth`` so far. It also does not model the release of reset while set is held on the asynchronous flop cell, a case that synthesis does not produce because it ties one of the two. ``make gates_reset`` still uses the platform's models, because it checks their handling of X, so a macro model inside a netlist could still see a flop's new value there.
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.
-- ``e2e_small`` never sets bits 23 and 24 of a detection's noise estimate, so a detection-list netlist with ``out_o[40]`` fed from bit 41 passes it, as gates and side by side. The detection list's own gate-level testbench catches that fault.
+- In ``e2e_small`` bits 23 and 24 of the noise estimate are equal in every beat out of the detection list, so a detection-list netlist with ``out_o[40]`` fed from bit 41 passes it, as gates and side by side. The detection list's own gate-level testbench catches that fault.
