@@ -15,8 +15,8 @@ SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
 FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
-.PHONY: all ci lint test elab formal elab-formal mutants mutants-ci model release synth floorplan pnr format clean \
-	coverage
+.PHONY: all ci lint test elab formal elab-formal mutants mutants-ci model regress release synth floorplan pnr \
+	format clean coverage
 
 all: ci
 
@@ -57,6 +57,11 @@ coverage:
 # OUTSIDE CI
 model:
 	bash dv/murphi/run.sh
+
+# Long tests whose feature and corner case a shorter test of make test reaches, listed in
+# dv/regress.txt with that test
+regress:
+	$(TIMED) BUILD_ROOT=build/regress scripts/run_tests.sh $$(awk '!/^#/ && NF { print $$1 }' dv/regress.txt)
 
 # Full-profile frames at full chirp timing, about 50 million simulated cycles
 release:

@@ -282,7 +282,8 @@ def draw(count, units=None, files=None):
 # object per generated file. Rows of one model run in turn in one slot folder, so that their
 # file names, which Verilator writes into the assertion messages, stay the same. ccache then
 # takes every unmutated module's object from the row before, and only the mutated module is
-# compiled again. MUTANT_OPT=1 builds them as the test step does.
+# compiled again. MUTANT_OPT=1 builds them as the test step does. A row's simulation stops at
+# the first error that its testbench prints, because the rest of the run cannot save the row.
 FAST_FLAGS = ("-fno-inline -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 "
               "-MAKEFLAGS VM_PARALLEL_BUILDS=1")
 # These tests simulate for minutes at -O0, so their models keep the test step's -O1
@@ -323,7 +324,7 @@ def run_one(row, test=None, slot="slot0"):
     target.write_text("\n".join(lines))
     env = dict(os.environ, RTL_ROOT=str((tree / "rtl").relative_to(ROOT)),
                BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1",
-               TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", str(TIMEOUT)))
+               TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", str(TIMEOUT)), STOP_ON_ERROR="1")
     if os.environ.get("MUTANT_OPT") != "1":
         flags = LONG_FLAGS if test in LONG_TESTS else FAST_FLAGS
         env["SIM_FLAGS"] = (env.get("SIM_FLAGS", "") + " " + flags).strip()
@@ -397,8 +398,10 @@ def run(units, ids=None, test=None):
         finally:
             slots.put(slot)
 
+    # The groups with the most rows start first, so that no long group runs alone at the end
+    ordered = sorted(groups.values(), key=len, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = [result for group in pool.map(run_group, groups.values()) for result in group]
+        results = [result for group in pool.map(run_group, ordered) for result in group]
     results.sort(key=lambda result: int(result[0]["id"]))
     tally = {}
     failed = False

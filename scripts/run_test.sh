@@ -135,9 +135,33 @@ plusargs=${plusargs//\$ROOT/$ROOT}
 # The simulation runs in the test's build folder, so files that it writes stay
 # out of the work tree.
 # shellcheck disable=SC2086
-(cd "$BUILD" && timeout "${TEST_TIMEOUT:-1800}" "$obj/sim" +verilator+rand+reset+2 $plusargs \
-  </dev/null >"$BUILD/sim.log" 2>&1)
-status=$?
+run_sim() {
+  cd "$BUILD" && exec $line_buffer timeout "${TEST_TIMEOUT:-1800}" "$obj/sim" +verilator+rand+reset+2 \
+    $plusargs </dev/null >"$BUILD/sim.log" 2>&1
+}
+
+# STOP_ON_ERROR=1 ends the simulation at the first line that already fails the test, for runs
+# that need only the verdict. The testbenches print ERROR or mismatch lines only when they
+# count an error, and such a count always ends in TEST FAILED.
+stop_at='^(ERROR[ :]|mismatch )|TEST FAILED|%Error'
+line_buffer=
+if [[ ${STOP_ON_ERROR:-0} == 1 ]]; then
+  line_buffer="stdbuf -oL"
+  rm -f "$BUILD/stopped"
+  : >"$BUILD/sim.log"
+  run_sim &
+  sim=$!
+  (grep -q -m 1 -E "$stop_at" < <(tail -n +1 -f --pid="$sim" "$BUILD/sim.log") &&
+    touch "$BUILD/stopped" && kill "$sim") 2>/dev/null &
+  watcher=$!
+  wait "$sim"
+  status=$?
+  wait "$watcher"
+  [[ -f $BUILD/stopped ]] && fail "stopped at the first error, see $BUILD/sim.log"
+else
+  (run_sim)
+  status=$?
+fi
 
 [[ $status -eq 0 ]] || fail "simulation exit $status, see $BUILD/sim.log"
 grep -q '%Error' "$BUILD/sim.log" && fail "%Error in $BUILD/sim.log"

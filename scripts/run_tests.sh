@@ -13,8 +13,11 @@ if [[ $# -gt 0 ]]; then
 else
   # Release runs (dv/top/release) take hours and run only from make release.
   # Gate-level tests (dv/gates) need a netlist and run only from make gates.
+  # Tests listed in dv/regress.txt run only from make regress.
   mapfile -t tests < <(grep -rl --include='*.f' -E '^[[:space:]]*--top-module' dv |
-    grep -v -e '^dv/top/release/' -e '^dv/gates/' | sort)
+    grep -v -e '^dv/top/release/' -e '^dv/gates/' |
+    grep -v -x -F -f <(grep -v -e '^#' -e '^[[:space:]]*$' dv/regress.txt | awk '{ print $1 }') |
+    sort)
 fi
 
 # Known failures: "path/to/test.f  reason" per line

@@ -45,12 +45,13 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and the generated register files against their source |
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
-| `make test` | every self-checking test, ending in a `N passed, N failed` line |
+| `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer, the memory port's read tags, write completions and their order per client, the cube writer's bursts and frame completion, the Doppler plane fill, and the Doppler engine's cube reads and plane hand-over to write-back, with the eqy proofs of the equivalent mutant rows (`make ci` runs it beside `make elab`) |
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
 | `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` (outside CI; `TESTS=` picks a subset). Assertion macro lines and the entries of generated ROM tables are excluded, with the reasons in `scripts/coverage.py` |
 | `make gates`, `make gates_reset` | a synthesized netlist with the ASAP7 cell models and our macro models: one test in Verilator from random state (a unit netlist runs inside the RTL of the rest of the block), and Icarus from X through reset with every control output checked (outside CI; `GATES_NETLIST`, `GATES_TEST`, `SGR_TOP` pick the run, see the gate-level notes in `dv/gates`) |
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
+| `make regress` | long tests whose feature and corner case a shorter test of `make test` also reaches, each listed in `dv/regress.txt` with that test (outside CI). It holds `list_overflow_4096`, whose list overflow `ring_overflow_list64` and `error_table_list64` reach at the top level and `det_list` at 4,096 entries |
 | `make release` | the full-profile runs and the worst-case frame of 4,096 far detections (outside CI, hours, about 7 GB) |
 | `make synth`, `make pnr` | ASAP7 synthesis and timing, and layout (outside CI); `SGR_TOP`, `SGR_BUILD` and `PNR_TOPS` pick the block |
 | `make floorplan UNITS=...` | per-unit synthesis and pre-placement timing estimate (outside CI) |
