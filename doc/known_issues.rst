@@ -16,7 +16,7 @@ Targets missed or not measured
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
 - The default build maps to 272 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI is over its time limit on two cores. The final suite ran ``.ci/run`` on a clean clone with an empty ``HOME`` in 50 min 28 s on six cores of a loaded machine and used 8,304 CPU seconds: the test step 4,598 (128 tests and one known failure), formal 1,242 (24 proofs, of which the eqy proofs of the mutant rows take 575), the mutants 2,250 (93 rows), elab 130 and lint 80. By that count two idle cores need about 70 minutes, against the 60 it must stay within (the hard limit is 120). A run under ``taskset -c 0,1`` on an earlier commit of this suite took 98 min 52 s and 7,488 CPU seconds, but the machine's other jobs ran on the same two cores for its first 45 minutes, so that wall time is an upper bound. The test step's CPU fell by about 13% when short unit models were compiled at ``-O0`` and the ingress and rx4 and rx8 top-level models at ``-Og``, and a mutant row by about two thirds with ``-O0`` builds that reuse unmutated objects through ccache, but the new top-level tests (``profile_overlap``, ``e2e_reset_traffic``, the three commit tests and ``size_change_1024``, about 480 CPU seconds), 53 new mutant rows and the new proofs took the savings back. No test has moved to a regression target, because each top-level test is the only one in CI of its feature and corner case. Most of what remains is top-level simulation at about 30,000 cycles per CPU second.
+- CI has not been run on two cores since its steps were cut, and by the figures below it is at the limit. The last full ``.ci/run`` on a clean clone used 8,304 CPU seconds (test 4,598, formal 1,242, mutants 2,250, elab 130, lint 80), about 70 minutes on two idle cores against the 60 it must stay within (the hard limit is 120). Since then the mutant runner stops a row's simulation at the first error line that its testbench prints and starts the model groups with the most rows first, the formal step starts its proofs longest first, and ``list_overflow_4096`` and ``slot_wait`` moved to ``make regress`` (each with the test that keeps its feature and corner case in ``dv/regress.txt``). We measured the steps at two jobs on a loaded 8-core machine: the test step at 4,540 CPU s with both moved tests in (they took 146 and 124 s, so about 4,270 without them), formal at 1,070 CPU s and 645 s wall, and the mutants at 1,212 CPU s and 800 s wall with a warm compiler cache. A cold cache adds about 230 s to the mutants, the first build of each of the 21 model groups. With elab and lint as before, ``make ci`` comes to about 7,000 CPU seconds, or 58 minutes on two idle cores, still above the 6,300 we aimed at. Most of it is top-level simulation at about 30,000 cycles per CPU second (``chirp_timing`` alone took 618 s with the default model's build). The 12 cube writer mutant rows take 538 s, because Verilator spends about 25 s converting the cube writer testbench for every row, more than it takes for the whole top level. The six eqy proofs take 510 s, nearly all of it one Yosys process of about 0.15 s for each of their 3,340 partitions (974 for the CFAR lanes and 1,094 for the detection list).
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
@@ -30,7 +30,8 @@ Verification gaps
 - For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, so no test combines an overflow abort with repair on.
 - No top-level test sets both abort reasons in one cycle, or reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). No ingress unit test makes both abort reasons happen in one cycle, and the overflow abort's stream flags are checked only at the top level.
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
-- ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells.
+- ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells. It runs in ``make regress`` only, so CI checks a full list at the top level with 64 entries (``list64``) and at 4,096 entries in the detection-list unit test only.
+- ``slot_wait`` runs in ``make regress`` only. CI keeps ``slot_wait_held_plane``, where frame 2 also waits for a slot freed late, but the held burst is the first of the last plane, not the last burst, so CI does not run a slot waiting on a single outstanding write-back burst.
 - Cover points not hit in the whole-suite coverage run (20 of 146): both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point), unscaled chirps at ``N`` of 256, 512 and 1024, the angle record unit's two slots pending at once, a grant while the other slot drains an aborted frame, a unit and APB access in the same cycle in the seven table parameter sets where it is not hit (it is hit in the generic count), both slots publishing in the Doppler engine in one cycle, single and double ECC errors in two of the plane buffer parameter sets, and a power row waiting for the ring. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).

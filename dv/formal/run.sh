@@ -14,33 +14,33 @@ for tool in sby eqy yosys yosys-abc yices-smt2 bitwuzla; do
 done
 
 # PROOFS
-# Each line gives the sby file, its task and the depth the result covers. The
-# longest proof comes first, and the others share the remaining cores.
+# Each line gives the sby or eqy file, its task and the depth the result covers.
+# The proofs start longest first, so that the two cores of CI finish together.
 proofs=(
   "mem_port bmc 20"
-  "mem_port order 14"
-  "det_list prove unbounded(k=4)"
-  "det_list cover 20"
-  "ctrl_seq prove unbounded(pdr)"
-  "ctrl_seq cover 16"
-  "mem_port cover 20"
-  "repair_taper control unbounded(k=1)"
-  "repair_taper data unbounded(k=1)"
-  "cube_writer once unbounded(k=3)"
-  "cube_writer address unbounded(k=4)"
-  "cube_writer cover 40"
-  "doppler_fill prove unbounded(k=2)"
-  "doppler_fill cover 16"
-  "doppler prove unbounded(k=1)"
-  "doppler cover 24"
-  "fft_lane_scale prove unbounded(pdr)"
-  "fft_lane_scale cover 40"
-  "cmul_mutant eqy equivalent"
-  "cfar_lanes_mutant eqy equivalent"
   "det_list_mutant eqy equivalent"
+  "mem_port order 14"
+  "doppler prove unbounded(k=1)"
+  "cfar_lanes_mutant eqy equivalent"
+  "fft_lane_scale prove unbounded(pdr)"
   "fft_stage_mutant eqy equivalent"
+  "det_list prove unbounded(k=4)"
   "ram_1p_mutant eqy equivalent"
   "secded_dec_mutant eqy equivalent"
+  "cube_writer address unbounded(k=4)"
+  "cube_writer cover 40"
+  "mem_port cover 20"
+  "repair_taper data unbounded(k=1)"
+  "repair_taper control unbounded(k=1)"
+  "det_list cover 20"
+  "cmul_mutant eqy equivalent"
+  "doppler cover 24"
+  "cube_writer once unbounded(k=3)"
+  "ctrl_seq prove unbounded(pdr)"
+  "ctrl_seq cover 16"
+  "doppler_fill prove unbounded(k=2)"
+  "doppler_fill cover 16"
+  "fft_lane_scale cover 40"
 )
 
 mkdir -p "$out"

@@ -47,11 +47,11 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer, the memory port's read tags, write completions and their order per client, the cube writer's bursts and frame completion, the Doppler plane fill, and the Doppler engine's cube reads and plane hand-over to write-back, with the eqy proofs of the equivalent mutant rows (`make ci` runs it beside `make elab`) |
-| `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
+| `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
 | `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` (outside CI; `TESTS=` picks a subset). Assertion macro lines and the entries of generated ROM tables are excluded, with the reasons in `scripts/coverage.py` |
 | `make gates`, `make gates_reset` | a synthesized netlist with the ASAP7 cell models and our macro models: one test in Verilator from random state (a unit netlist runs inside the RTL of the rest of the block), and Icarus from X through reset with every control output checked (outside CI; `GATES_NETLIST`, `GATES_TEST`, `SGR_TOP` pick the run, see the gate-level notes in `dv/gates`) |
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
-| `make regress` | long tests whose feature and corner case a shorter test of `make test` also reaches, each listed in `dv/regress.txt` with that test (outside CI). It holds `list_overflow_4096`, whose list overflow `ring_overflow_list64` and `error_table_list64` reach at the top level and `det_list` at 4,096 entries |
+| `make regress` | long tests whose feature and corner case a shorter test of `make test` also reaches, each listed in `dv/regress.txt` with that test (outside CI). It holds `list_overflow_4096`, whose list overflow `ring_overflow_list64` and `error_table_list64` reach at the top level and `det_list` at 4,096 entries, and `slot_wait`, whose late slot release `slot_wait_held_plane` also makes |
 | `make release` | the full-profile runs and the worst-case frame of 4,096 far detections (outside CI, hours, about 7 GB) |
 | `make synth`, `make pnr` | ASAP7 synthesis and timing, and layout (outside CI); `SGR_TOP`, `SGR_BUILD` and `PNR_TOPS` pick the block |
 | `make floorplan UNITS=...` | per-unit synthesis and pre-placement timing estimate (outside CI) |
@@ -94,7 +94,7 @@ Only figures that a make target measured are listed.
 | core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit, no failing endpoint: CFAR +681.1 ps, repair +711.6 ps, ingress +819.3 ps, cube writer +690.2 ps, detection list +1,271.0 ps, memory port +609.8 ps, point-cloud writer +657.2 ps, control +860.6 ps, range FFT +799.4 ps, angle +603.4 ps; Doppler engine as one block +539.3 ps (344,284 cells, 90 macros, 35 min), and its parts compute +1,062.2 ps, plane buffers +987.6 ps, writer +901.2 ps, fill +1,152.3 ps, power +649.7 ps | `make floorplan` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 126 tests (the three known failures then skipped): block 96.9% of lines and 93.8% of branches, every unit at 90% or more except `common` (65.7% and 83.3%, RAM wrapper functions evaluated at elaboration, exclusion not written); 126 of 146 cover points hit, including the profile change during angle work and resets during angle, point-cloud and APB traffic | `make coverage` |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 93 rows: 83 killed, 8 proved equivalent in `make formal`, 2 waived | `make ci` (`make mutants-ci`) |
-| CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 98 min 52 s and 7,488 CPU s on a commit before the last two proofs, on a machine loaded by other jobs for the first 45 minutes of the run; the final suite used 8,304 CPU s, about 70 minutes of two idle cores by that count | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
+| CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 98 min 52 s and 7,488 CPU s on a commit before the last two proofs, on a machine loaded by other jobs for the first 45 minutes of the run; the final suite used 8,304 CPU s, about 70 minutes of two idle cores by that count. After the mutant, formal and regression cuts the steps, measured one at a time, add up to about 7,000 CPU s, about 58 minutes of two idle cores, and `.ci/run` has not been timed again | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
 The figures of `make release` were measured on the RTL before the one-port detection list and range FFT delay lines, the ingress split, the Doppler read change and the frame profile taken at the frame-start beat, and `make release` has not been run since. The range FFT unit tests and the ingress port traces gave the same cycle counts before and after the first three changes, and the detection list's shortest path became one cycle shorter. The whole-block synthesis ran on the RTL before the frame profile taken at the frame-start beat, which adds a two-deep copy of the committed profile to control and an assertion to ingress. Everything not measured is listed in Known issues.
