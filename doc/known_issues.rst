@@ -16,7 +16,7 @@ Targets missed or not measured
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
 - The default build maps to 272 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI has not been run on two cores since its steps were cut, and by the figures below it is at the limit. The last full ``.ci/run`` on a clean clone used 8,304 CPU seconds (test 4,598, formal 1,242, mutants 2,250, elab 130, lint 80), about 70 minutes on two idle cores against the 60 it must stay within (the hard limit is 120). Since then the mutant runner stops a row's simulation at the first error line that its testbench prints and starts the model groups with the most rows first, the formal step starts its proofs longest first, and ``list_overflow_4096`` and ``slot_wait`` moved to ``make regress`` (each with the test that keeps its feature and corner case in ``dv/regress.txt``). We measured the steps at two jobs on a loaded 8-core machine: the test step at 4,540 CPU s with both moved tests in (they took 146 and 124 s, so about 4,270 without them), formal at 1,070 CPU s and 645 s wall, and the mutants at 1,212 CPU s and 800 s wall with a warm compiler cache. A cold cache adds about 230 s to the mutants, the first build of each of the 21 model groups. With elab and lint as before, ``make ci`` comes to about 7,000 CPU seconds, or 58 minutes on two idle cores, still above the 6,300 we aimed at. Most of it is top-level simulation at about 30,000 cycles per CPU second (``chirp_timing`` alone took 618 s with the default model's build). The 12 cube writer mutant rows take 538 s, because Verilator spends about 25 s converting the cube writer testbench for every row, more than it takes for the whole top level. The six eqy proofs take 510 s, nearly all of it one Yosys process of about 0.15 s for each of their 3,340 partitions (974 for the CFAR lanes and 1,094 for the detection list).
+- CI has not been run as a whole on two cores since its steps were cut, so its time there is an estimate from the steps. The last full ``.ci/run`` on a clean clone used 8,304 CPU seconds (test 4,598, formal 1,242, mutants 2,250, elab 130, lint 80), about 70 minutes on two idle cores against the 60 it must stay within (the hard limit is 120). Since then the mutant runner stops a row's simulation at the first error line that its testbench prints, leaves loops of more than 3,000 statements rolled in mutant builds and starts the model groups with the most rows first. The formal step starts its proofs longest first, and ``list_overflow_4096`` and ``slot_wait`` moved to ``make regress`` (each with the test that keeps its feature and corner case in ``dv/regress.txt``). We measured the steps at two jobs on a loaded 8-core machine. The test step took 4,540 CPU s with both moved tests in, which took 146 and 124 s, so about 4,270 without them. Formal took 1,078 CPU s and 545 s wall, and the mutants 596 CPU s and 297 s wall with all 93 rows giving the same outcome as before (1,212 CPU s without the loop limit, 1,758 s without the stop either). The mutant figure had part of its compiler cache warm, and a cold cache adds at most about 230 s, the first build of each of the 21 model groups. With elab and lint as before, ``make ci`` comes to about 6,200 to 6,400 CPU seconds, about 52 to 54 minutes on two idle cores. Most of it is top-level simulation at about 30,000 cycles per CPU second (``chirp_timing`` alone took 618 s with the default model's build, ``error_table_list64`` 362 s with the ``list64`` build). The test step's models are still built with Verilator's default unrolling, which spends about 17 s on each of the six cube writer test models. The six eqy proofs take about 500 s, nearly all of it one Yosys process of about 0.15 s for each of their 3,340 partitions (974 for the CFAR lanes and 1,094 for the detection list).
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
@@ -41,7 +41,7 @@ Verification gaps
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
 - Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
-- The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 525 s wall on two cores before the eqy proofs of the mutant rows were added, which took 464 s of CPU more when run alone.
+- The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port proof took about 400 s of one core here, and no faster solver was found for it. ``make formal`` took 545 s wall and 1,078 CPU seconds at two jobs with the eqy proofs of the mutant rows, and the memory-port proof took 195 s of one core in that run.
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
 - The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with the detection list and the control unit as netlists inside the RTL of the rest of the block. The point-cloud writer and ingress were synthesized for it but not run. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.

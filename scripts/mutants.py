@@ -282,9 +282,11 @@ def draw(count, units=None, files=None):
 # object per generated file. Rows of one model run in turn in one slot folder, so that their
 # file names, which Verilator writes into the assertion messages, stay the same. ccache then
 # takes every unmutated module's object from the row before, and only the mutated module is
-# compiled again. MUTANT_OPT=1 builds them as the test step does. A row's simulation stops at
-# the first error that its testbench prints, because the rest of the run cannot save the row.
-FAST_FLAGS = ("-fno-inline -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 "
+# compiled again. Loops of more than 3,000 statements stay rolled (--unroll-stmts), because
+# unrolling took 17 of the 19 s that Verilator spent on the cube writer testbench, on every row.
+# A row's simulation stops at the first error that its testbench prints, because the rest of
+# the run cannot save the row. MUTANT_OPT=1 builds them as the test step does.
+FAST_FLAGS = ("-fno-inline --unroll-stmts 3000 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 "
               "-MAKEFLAGS VM_PARALLEL_BUILDS=1")
 # These tests simulate for minutes at -O0, so their models keep the test step's -O1
 LONG_TESTS = {"dv/unit/cfar/cfar_modes.f", "dv/unit/cfar/cfar_modes_list64.f",
