@@ -175,7 +175,7 @@ def percent(pair):
 
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point figures")
-    parser.add_argument("tests", nargs="*", help="test lists, every test of make test if none")
+    parser.add_argument("tests", nargs="*", help="test lists, every test of make test and make regress if none")
     parser.add_argument("--report", action="store_true", help="report the data of the last run")
     parser.add_argument(
         "--keep", action="store_true", help="keep the data and models of the last run and add to them"
@@ -185,7 +185,7 @@ def main():
     os.chdir(ROOT)
     build_root = pathlib.Path(os.environ.get("BUILD_ROOT", "build/coverage"))
     excluded = build_root / "excluded.vlt"
-    env = dict(os.environ, BUILD_ROOT=str(build_root), SIM_FLAGS=f"{SIM_FLAGS} {excluded}")
+    env = dict(os.environ, BUILD_ROOT=str(build_root), SIM_FLAGS=f"{SIM_FLAGS} {excluded}", WITH_REGRESS="1")
 
     # RUN
     # The runner decides which models are current by their sources, not by

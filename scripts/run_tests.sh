@@ -13,10 +13,13 @@ if [[ $# -gt 0 ]]; then
 else
   # Release runs (dv/top/release) take hours and run only from make release.
   # Gate-level tests (dv/gates) need a netlist and run only from make gates.
-  # Tests listed in dv/regress.txt run only from make regress.
+  # Tests listed in dv/regress.txt run only from make regress, unless
+  # WITH_REGRESS=1 (make coverage) asks for them too.
+  regress=dv/regress.txt
+  [[ ${WITH_REGRESS:-0} == 1 ]] && regress=/dev/null
   mapfile -t tests < <(grep -rl --include='*.f' -E '^[[:space:]]*--top-module' dv |
     grep -v -e '^dv/top/release/' -e '^dv/gates/' |
-    grep -v -x -F -f <(grep -v -e '^#' -e '^[[:space:]]*$' dv/regress.txt | awk '{ print $1 }') |
+    grep -v -x -F -f <(grep -v -e '^#' -e '^[[:space:]]*$' "$regress" | awk '{ print $1 }') |
     sort)
 fi
 

@@ -48,7 +48,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer, the memory port's read tags (with a cover of the Doppler client at its tag limit), write completions and their order per client, the cube writer's bursts and frame completion, the Doppler plane fill, and the Doppler engine's cube reads and plane hand-over to write-back, with the eqy proofs of the equivalent mutant rows (`make ci` runs it beside `make elab`) |
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
-| `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` (outside CI; `TESTS=` picks a subset). Assertion macro lines, the entries of generated ROM tables and the RAM wrappers' macro-choice functions are excluded, with the reasons in `scripts/coverage.py` |
+| `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` from every test of `make test` and `make regress` (outside CI; `TESTS=` picks a subset). Assertion macro lines, the entries of generated ROM tables and the RAM wrappers' macro-choice functions are excluded, with the reasons in `scripts/coverage.py` |
 | `make gates`, `make gates_pair`, `make gates_reset` | a synthesized netlist with the ASAP7 cell models and our macro models: one test in Verilator from random state (a unit netlist runs inside the RTL of the rest of the block, or beside its own RTL with every output compared), and Icarus from X through reset with every control output checked (outside CI; `GATES_NETLIST`, `GATES_TEST`, `SGR_TOP` pick the run, see the gate-level notes in `dv/gates`) |
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
 | `make regress` | long tests whose feature and corner case a shorter test of `make test` also reaches, each listed in `dv/regress.txt` with that test (outside CI). It holds `list_overflow_4096`, whose list overflow `ring_overflow_list64` and `error_table_list64` reach at the top level and `det_list` at 4,096 entries, and `slot_wait`, whose late slot release `slot_wait_held_plane` also makes |
