@@ -420,3 +420,65 @@ task automatic test_table_share();
     drain_slot(1'b0);
   end
 endtask
+
+// REGION WRITE AGAINST A REFUSED FRAME REQUEST
+// With ENABLE at 0 the frame is refused, and the region write lands. Cube 1
+// moves from above cube 0 to below it, so the regions are valid before and
+// after the write. A check that took the new base of cube 1 with its old end
+// would see cube 1 covering cube 0. The disabled reason is kept out of
+// IRQ_STATUS.ERROR, so an invalid_config bit set by such a check raises it.
+task automatic region_race(regions_t old_regions, regions_t new_regions, int offset, string what);
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  int unsigned beat_cycle;
+  logic [31:0] status;
+
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+  fork
+    begin
+      repeat (offset + 2) next_cycle();
+      apb(1'b1, CUBE0_BASE_LO + 16'hC, 32'(new_regions.cube_base[1][39:32]));
+    end
+    begin
+      repeat (3) next_cycle();
+      beat_cycle = cycle + 1;
+      pulse_start(granted, slot, number, prof);
+    end
+  join
+  check(!apb_err, {what, ": region write refused"});
+  check_eq(apb_done_cycle - beat_cycle, 32'(offset), {what, ": write placement"});
+  check(!granted, {what, ": granted while disabled"});
+  read_value(ERR_STATUS, status);
+  check_eq(status[ERR_DISABLED:ERR_INVALID], 3'b100, {what, ": refusal reasons"});
+  read_expect(IRQ_STATUS, 32'(1) << IRQ_FRAME_DROPPED);
+  write_ok(CUBE0_BASE_LO + 16'hC, 32'(old_regions.cube_base[1][39:32]));
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+endtask
+
+task automatic test_region_race();
+  regions_t       old_regions;
+  regions_t       new_regions;
+  profile_words_t words;
+
+  old_regions = make_regions();
+  new_regions = old_regions;
+  new_regions.cube_base[1] = 40'h00_0000_0000;
+  words = make_profile(8, 6, 4'h0, 1);
+  check(reference_valid(words, old_regions), "regions before the write are valid");
+  check(reference_valid(words, new_regions), "regions after the write are valid");
+  reset_dut();
+  configure(words, old_regions);
+  write_ok(CTRL, 32'h0);
+  write_ok(ERR_ENABLE, 32'h003F_07FF & ~(32'(1) << ERR_DISABLED));
+
+  region_race(old_regions, new_regions, -2, "cube 1 base written two cycles before the beat");
+  region_race(old_regions, new_regions, -1, "cube 1 base written one cycle before the beat");
+  region_race(old_regions, new_regions, 0, "cube 1 base written in the beat cycle");
+  region_race(old_regions, new_regions, 1, "cube 1 base written one cycle after the beat");
+  region_race(old_regions, new_regions, 2, "cube 1 base written in the request cycle");
+  read_expect(FRAMES_DROPPED, 5);
+endtask

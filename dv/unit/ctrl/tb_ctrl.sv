@@ -663,6 +663,7 @@ module tb_ctrl;
       "regs":        test_regs();
       "commit_race": test_commit_race();
       "request_race": test_request_race();
+      "region_race": test_region_race();
       "grant":       test_grant();
       "slots":       test_slots();
       "tables":      test_tables();
