@@ -167,6 +167,8 @@ A refused frame is counted in ``FRAMES_DROPPED``, sets ``IRQ_STATUS.FRAME_DROPPE
    * - BACK to FREE
      - the frame is Doppler-complete, the angle engine has received the data of its last snapshot read, and its header write has its B response
 
+A slot freed by a B response reads FREE from the fifth cycle after that response's handshake. The response is that of the header's last write for BACK to FREE, and that of the aborted frame's last cube write for FRONT to FREE. A frame whose first accepted frame-start beat comes five or more cycles after the handshake can be granted the slot, one whose beat comes at most four cycles after it is not, and a ``STATUS`` read shows the slot FREE from a setup cycle five cycles after the handshake on. When the memory port holds back an erroring B response for a read error (see AXI master), that response and every one behind it are late by the cycles it is held.
+
 Frames enter the back end in the order of their numbers. The Doppler engine takes the oldest BACK frame it has not processed. It may start frame n+1 while the angle engine and the point-cloud writer still work on frame n.
 
 An aborted frame gets no header. ``FRAMES_ABORTED`` counts it once, ``IRQ_STATUS.FRAME_DROPPED`` is set, and its reason sets ``ERR_STATUS.abort_early_start`` (a frame start on a port that had not finished the frame) or ``ERR_STATUS.abort_overflow`` (a chirp buffer overflow). When both happen to the frame in the same cycle, both bits are set. Every chirp carries its frame number from the chirp buffer to the cube writer, and the cube writer discards every sample of an aborted frame, including chirps still in the repair unit or the FFT when the abort happened. No sample of an aborted frame reaches DRAM after the abort, and no sample of it ever lands in another frame's cube.

@@ -214,11 +214,13 @@
 
   // ENABLE AND SLOT RELEASE AGAINST FRAME REQUEST
   // A frame is granted or refused as CTRL.ENABLE and the slots stand in the cycle of its request,
-  // so a CTRL write or the B response that frees a slot after that cycle must not change the
-  // answer. The monitor takes the request, the access cycle of every CTRL write and the first B
-  // response on the point-cloud ID after a release, all from one count.
+  // so a CTRL write after that cycle must not change the answer. A slot freed by its header's B
+  // response reads FREE from SLOT_FREE_LATENCY cycles after the handshake. The monitor takes the
+  // request, the access cycle of every CTRL write, the first B response on the point-cloud ID
+  // after a release and the setup cycle of the first STATUS read, all from one count.
   localparam int unsigned REFUSED_CHIRPS = 2;  // a refused frame is cut short, its beats are discarded
   localparam int unsigned GRANT_SETTLE = 40;  // cycles from the raced event to the register reads
+  localparam int          SLOT_FREE_LATENCY = 5;  // header B handshake to the slot reading FREE
   localparam logic [31:0] REFUSAL_BITS = 32'h7 << ERR_INVALID_CONFIG;
 
   bit              grant_monitor = 1'b0;
@@ -226,8 +228,10 @@
   longint unsigned grant_clock = 0;
   longint unsigned grant_request = 0;
   longint unsigned grant_event = 0;
+  longint unsigned grant_status = 0;
   int unsigned     grant_requests = 0;
   int unsigned     grant_events = 0;
+  int unsigned     grant_status_reads = 0;
 
   always @(posedge clk) begin
     bit frame_start;
@@ -246,6 +250,10 @@
         grant_events++;
         grant_release = 1'b0;
       end
+      if (psel && !penable && paddr == REG_STATUS) begin
+        if (grant_status_reads == 0) grant_status = grant_clock;
+        grant_status_reads++;
+      end
       if (frame_start) begin
         if (grant_requests == 0) grant_request = grant_clock;
         grant_requests++;
@@ -259,7 +267,9 @@
 
   // One frame request with a CTRL write that toggles ENABLE, or with the release of the parked
   // header B response, offset cycles after it. A granted frame is sent whole and must take the
-  // given slot. A refused one is cut short and must set the given reason bit.
+  // given slot. A refused one is cut short and must set the given reason bit. With a released
+  // header, slot is the slot it frees, and a STATUS read set up in the request's cycle must show
+  // that slot as the grant saw it.
   task automatic grant_race(string name, int frame, bit release_header, int offset,
                             bit expect_grant, int unsigned slot, int unsigned reason);
     logic [31:0] dropped_before;
@@ -267,6 +277,7 @@
     logic [31:0] status;
     logic [31:0] number;
     logic [31:0] error_status;
+    logic [31:0] beat_status;
     int unsigned interrupts_before;
     int unsigned delay;
     bit observed_grant;
@@ -295,6 +306,7 @@
     for (int p = 0; p < NUM_PORTS; p++) port_skew[p] = RACE_LEAD;
     grant_requests = 0;
     grant_events = 0;
+    grant_status_reads = 0;
     grant_release = 1'b0;
     drop_race = 1'b1;
     grant_monitor = 1'b1;
@@ -303,9 +315,19 @@
       send_frame(frame, expect_grant ? -1 : int'(REFUSED_CHIRPS));
       begin
         if (release_header) begin
-          repeat (delay) @(negedge clk);
-          grant_release = 1'b1;
-          u_mem.release_write();
+          // The read is called RACE_LEAD cycles after the frame command, so its setup cycle is the
+          // request's.
+          fork
+            begin
+              repeat (delay) @(negedge clk);
+              grant_release = 1'b1;
+              u_mem.release_write();
+            end
+            begin
+              repeat (RACE_LEAD) @(negedge clk);
+              reg_read(REG_STATUS, beat_status);
+            end
+          join
         end else begin
           repeat (delay) @(negedge clk);
           reg_write(REG_CTRL, enabled ? 32'h0 : CTRL_ENABLE);
@@ -334,6 +356,17 @@
         end else if (distance != longint'(offset)) begin
           fail($sformatf("%s: %s %0d cycles after the frame request, intended %0d", name, event_name,
                          distance, offset));
+        end
+        if (release_header) begin
+          int unsigned seen = expect_grant ? 0 : 2;
+          $display("figure %s: STATUS %h in the request cycle", name, beat_status);
+          if (grant_status != grant_request) begin
+            fail($sformatf("%s: STATUS read set up %0d cycles after the frame request, intended 0",
+                           name, longint'(grant_status) - longint'(grant_request)));
+          end else if (slot_state(beat_status, slot) != seen) begin
+            fail($sformatf("%s: STATUS %h in the request cycle, expected slot %0d %s", name,
+                           beat_status, slot, expect_grant ? "FREE" : "BACK"));
+          end
         end
         if (observed_grant != expect_grant) begin
           fail($sformatf("%s: frame %s, expected %s", name, observed_grant ? "granted" : "refused",
@@ -389,7 +422,8 @@
   // ENABLE is cleared 0, 1 and 2 cycles after the request of a frame that must be granted, and
   // set as many cycles after the request of one that must be refused. The header B responses of
   // frames 0 and 1, each the last condition for its slot to become FREE, are held until the other
-  // slot is taken and released to arrive 1 and 0 cycles after a request, which must be refused.
+  // slot is taken. Frame 0's is released one cycle too late for the next request, which must be
+  // refused, and frame 1's just in time, so that frame 3 takes slot 1.
   task automatic run_enable_race();
     u_mem.park_write(AXI_ID_W'(WR_PCLOUD), RING_BASE);
 
@@ -398,7 +432,7 @@
     grant_race("enable_cleared_1", 1, 1'b0, 1, 1'b1, 1, 0);
     enable();
     wait_parked(0);
-    grant_race("slot_freed_1", 101, 1'b1, 1, 1'b0, 0, ERR_NO_FREE_SLOT);
+    grant_race("slot_freed_late", 101, 1'b1, 1 - SLOT_FREE_LATENCY, 1'b0, 0, ERR_NO_FREE_SLOT);
     expect_free(0);
 
     // Frame 1's header follows frame 0's records in the ring. It must start a beat, or the
@@ -415,13 +449,12 @@
     grant_race("enable_cleared_2", 2, 1'b0, 2, 1'b1, 0, 0);
     enable();
     wait_parked(1);
-    grant_race("slot_freed_0", 103, 1'b1, 0, 1'b0, 0, ERR_NO_FREE_SLOT);
-    expect_free(1);
+    grant_race("slot_freed_in_time", 3, 1'b1, -SLOT_FREE_LATENCY, 1'b1, 1, 0);
 
-    wait_frames(2, 500_000);
+    wait_frames(3, 500_000);
     disable_block();
     grant_race("enable_set_2", 104, 1'b0, 2, 1'b0, 0, ERR_DISABLED);
-    finish(3, 6);
+    finish(4, 5);
   endtask
 
   // BOTH ABORT REASONS
