@@ -149,7 +149,7 @@ A frame request is granted when all of the following hold, and is refused otherw
 - the committed profile that the frame gets is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3, and with ``cfar_range_en`` set also ``cfar_tr >= 1`` and ``1 <= cfar_os_k <= 2*cfar_tr``;
 - the regions are valid: every base 4 KiB aligned, ``CUBE_SIZE`` and ``POWER_SIZE`` multiples of 4 KiB, ``RING_SIZE`` a multiple of 32 bytes with ``RING_SIZE >= 32 + 2 * LIST_DEPTH * 16``, ``N * L * NUM_VCH * 4 <= CUBE_SIZE``, ``N * L * 4 <= POWER_SIZE``, and no two of the five regions (cube 0, cube 1, power 0, power 1, ring, each from its base over its size) overlapping.
 
-``ENABLE`` and the slot states are also taken as they stood in the cycle of the frame's first accepted frame-start beat, so an ``ENABLE`` write or a slot going FREE in that cycle or later does not change the answer. A slot given to a frame counts as taken from that frame's beat on, even for a second frame whose beat follows one or two cycles later.
+``ENABLE``, the regions and the slot states are also taken as they stood in the cycle of the frame's first accepted frame-start beat, so an ``ENABLE`` write, a region write or a slot going FREE in that cycle or later does not change the answer or the refusal reasons. A slot given to a frame counts as taken from that frame's beat on, even for a second frame whose beat follows one or two cycles later.
 
 A refused frame is counted in ``FRAMES_DROPPED``, sets ``IRQ_STATUS.FRAME_DROPPED`` and the reason bit in ``ERR_STATUS``, and takes no slot and no frame number. A granted frame gets the next frame number (the first frame after reset is 0, 16 bits, wrapping) and its slot goes from FREE to FRONT.
 
@@ -985,8 +985,8 @@ Where requests meet
      - refused with ``PSLVERR``, table unchanged
    * - ``CTRL.COMMIT`` in or after the cycle of a frame's first accepted frame-start beat
      - the frame gets the previous committed profile, and it is checked for the grant, while a read of the committed profile returns the new set
-   * - ``CTRL.ENABLE`` write or a slot going FREE in or after the cycle of a frame's first accepted frame-start beat
-     - the frame is granted or refused on ``ENABLE`` and the slot states of the beat's cycle
+   * - ``CTRL.ENABLE`` write, region register write or a slot going FREE in or after the cycle of a frame's first accepted frame-start beat
+     - the frame is granted or refused on ``ENABLE``, the regions and the slot states of the beat's cycle, and a refusal reports the reasons that held then
    * - region register write in the second cycle after the first accepted frame-start beat of a frame that is granted
      - refused with ``PSLVERR``, because the frame holds its slot from the beat
    * - frame starts on two ports in the same cycle

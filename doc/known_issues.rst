@@ -38,7 +38,6 @@ Verification gaps
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
 - ``enable_race`` makes ``ENABLE`` writes at and after a frame's request, and a slot that first reads FREE in the cycle of a frame's first frame-start beat or in the cycle after it, at the top level. A region write landing in the grant cycle after an ``ENABLE`` clear is tested in the control unit test only (``ctrl_request_race``).
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.
-- ``ctrl_region_race`` fails. With ``ENABLE`` at 0, a region write whose access cycle is the cycle of a frame's first accepted frame-start beat makes that frame's refusal set ``ERR_STATUS.invalid_config`` beside ``disabled``, although the regions are valid before and after the write. The test moves cube 1 from above cube 0 to below it. For that one request the region check pairs the new base of cube 1 with the end it computed from the old base a cycle earlier, and so sees cube 1 covering cube 0. With ``disabled`` masked in ``ERR_ENABLE``, the extra bit also raises ``IRQ_STATUS.ERROR``. A write one or two cycles before or after the beat gives ``disabled`` alone. The specification does not say which region values a refused frame is checked against, but neither set is invalid here.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
 - Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
@@ -66,7 +65,7 @@ Weaknesses found by review or reading
 - The shared range FFT delay line relies on ``sgr_ram_1p`` holding its read data until the next read, through writes and idle cycles. The wrapper's model does so, and the real macros' behaviour there is not modelled.
 - The point-cloud writer takes one record every three cycles, against the plan's two, because its free-space count is pipelined.
 - The memory port uses the synchronized reset as data in its read and write eligibility and in ``RREADY``, so its grant paths go through gates that the reset tree also drives. Before placement that tree is unbuffered, which is why ``make synth`` leaves the reset synchronizer out of timing, and the paths are timed only after placement buffers the tree.
-- The control unit grants frames with region checks that are two cycles old. No APB sequence can expose this in a grant, and an assertion watches for it. The refusal reasons of a frame can show it (``ctrl_region_race``).
+- The control unit checks the regions of a frame two cycles after its frame-start beat, from bases and ends registered together in the beat's cycle, so a region write after the beat reaches no frame it could change. ``ctrl_region_race`` makes a region write from two cycles before to two cycles after the beat of a refused frame and checks its refusal reasons. No APB sequence can write a region around the beat of a granted frame, and an assertion watches for it.
 - ``scripts/run_test.sh`` builds a model again when an RTL file, an RTL include or a top-level testbench include changes, but not when an include file of a unit testbench changes (for example ``dv/unit/ctrl/ctrl_race_tests.svh``). A build folder that already holds the model then runs the old testbench.
 - Verilator gate-level runs take a copy of the ASAP7 sequential cells whose flops update with nonblocking writes, because Verilator writes the state of the platform's UDPs with blocking writes and RTL beside a netlist could read a flop's new value in the edge that sets it. The copy keeps RTL and netlist flops free of races only while the netlist's clock reaches its flops through combinational cells, with no clock gate or divider, which holds for every netlist of ``make synth`` so far. It also does not model the release of reset while set is held on the asynchronous flop cell, a case that synthesis does not produce because it ties one of the two. ``make gates_reset`` still uses the platform's models, because it checks their handling of X, so a macro model inside a netlist could still see a flop's new value there.
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.

@@ -87,11 +87,16 @@ module sgr_ctrl_check
 
   // REGION CHECKS
   // Two pipeline stages, so the result trails a region write by two cycles.
+  // The second stage compares bases and ends registered in the same cycle, so
+  // a write lands in the check whole and never pairs a new base with an old end.
   // Region registers change only while CTRL.ENABLE is 0, and the APB write
   // that sets ENABLE again lands no earlier than two cycles later.
   addr_t [NUM_REGIONS-1:0]           base;
   logic [NUM_REGIONS-1:0][31:0]      size;
+  addr_t [NUM_REGIONS-1:0]           base_q;
   logic [NUM_REGIONS-1:0][END_W-1:0] end_q;
+  logic                              aligned;
+  logic                              aligned_q;
   logic                              regions_ok_q;
   logic                              regions_ok;
 
@@ -99,24 +104,36 @@ module sgr_ctrl_check
   assign size = {ring_size_i, power_size_i, power_size_i, cube_size_i, cube_size_i};
 
   always_comb begin
-    regions_ok = (cube_size_i[11:0] == '0) && (power_size_i[11:0] == '0)
-              && (ring_size_i[4:0] == '0) && (ring_size_i >= 32'(RING_MIN));
+    aligned = (cube_size_i[11:0] == '0) && (power_size_i[11:0] == '0)
+           && (ring_size_i[4:0] == '0) && (ring_size_i >= 32'(RING_MIN));
     for (int k = 0; k < NUM_REGIONS; k++) begin
-      regions_ok = regions_ok && (base[k][11:0] == '0) && (end_q[k] <= SPACE_END);
+      aligned = aligned && (base[k][11:0] == '0);
+    end
+  end
+
+  always_comb begin
+    regions_ok = aligned_q;
+    for (int k = 0; k < NUM_REGIONS; k++) begin
+      regions_ok = regions_ok && (end_q[k] <= SPACE_END);
       for (int j = k + 1; j < NUM_REGIONS; j++) begin
-        regions_ok = regions_ok && !((END_W'(base[k]) < end_q[j]) && (END_W'(base[j]) < end_q[k]));
+        regions_ok = regions_ok
+                  && !((END_W'(base_q[k]) < end_q[j]) && (END_W'(base_q[j]) < end_q[k]));
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      base_q       <= '0;
       end_q        <= '0;
+      aligned_q    <= 1'b0;
       regions_ok_q <= 1'b0;
     end else begin
       for (int k = 0; k < NUM_REGIONS; k++) begin
         end_q[k] <= END_W'(base[k]) + END_W'(size[k]);
       end
+      base_q       <= base;
+      aligned_q    <= aligned;
       regions_ok_q <= regions_ok;
     end
   end

@@ -87,9 +87,10 @@ obj=$ROOT/${BUILD_ROOT:-build/test}/obj/$key
 stamp=$(
   echo "$sources"
   echo "$body"
-  # Testbench include files are not named in the list, so every one of them counts.
+  # Testbench include files are not named in the list, so every one beside a listed file counts.
   # shellcheck disable=SC2086
-  for file in $sources $body "$rtl_root"/*.svh dv/top/*.svh; do
+  for file in $sources $body "$rtl_root"/*.svh dv/top/*.svh \
+    $(for listed in $body; do [[ -f $listed ]] && echo "$(dirname "$listed")"/*.svh; done); do
     [[ -f $file ]] && cat "$file"
   done
   verilator --version
