@@ -35,8 +35,9 @@ elab-formal:
 lint:
 	$(TIMED) { scripts/lint.sh $(BUILDS) && python3 scripts/gen_regs.py --check; }
 
+# TESTS restricts test and coverage to the listed test files.
 test:
-	$(TIMED) scripts/run_tests.sh
+	$(TIMED) scripts/run_tests.sh $(TESTS)
 
 elab:
 	$(TIMED) scripts/elab.sh $(BUILDS)
@@ -50,7 +51,6 @@ mutants:
 mutants-ci:
 	$(TIMED) python3 scripts/mutants.py run --units $$(cat dv/mutants/ci_units.txt)
 
-# TESTS restricts the run to the listed test files.
 coverage:
 	$(TIMED) python3 scripts/coverage.py $(TESTS)
 

@@ -43,7 +43,7 @@ Verification gaps
 - Of the 93 mutant rows, 8 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79 and 84 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
 - The proofs have wall-clock time limits (300 to 1,200 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The memory-port tasks took 355 s of one core here (read tags 172 s, write completions 51 s, their order 87 s, the two covers 45 s), against 305 s for the earlier whole-port proof, order task and cover. ``make formal`` with ``FORMAL_JOBS=2`` took 620 s wall and 1,119 s of CPU with every proof and eqy run in it, on a machine at a load of about 8.
-- The range FFT is not tested with every scaling pattern of every size. The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256). The range FFT unit tests add 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points).
+- Every scaling pattern of the used stages is tested at each range size (128, 256, 512 and 1024 patterns at ``N`` of 128, 256, 512 and 1024), but in the ``rx4`` build only, by ``range_fft_scale_patterns``. Each pattern is one chirp of four channels in a frame of its own, with the two slots taking turns, and the chirps follow one another at full rate with no stalls or resets. Every output beat and the overflow flag are compared bit-true with the reference model, and 992 of the 1,920 chirps clip. In ``make test`` on a loaded 8-core machine the test took 25 to 30 s of CPU besides the ``rx4`` model build it shares with ``range_fft_rx4`` (about 22 s cold), of which the vectors took about 9 s and the simulation of 2.79 million cycles 16 to 20 s. The bits of ``range_scale`` above the used stages are drawn at random for each chirp, and each of them is set in some chirps and clear in others at every size below 1024 points. In a probe of the model alone, not kept as a test, flipping any one used bit of a chirp's pattern changed the output of every chirp (all but 3 of the 40,960 channel transforms at 1024 points). The 8- and 16-channel builds run only the patterns of the other range FFT unit tests: 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points). The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256).
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
 - The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it. Repair, CFAR, the range FFT, the angle engine and the Doppler engine have not run as gates. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.

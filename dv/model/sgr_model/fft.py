@@ -29,11 +29,22 @@ TWIDDLE_RE, TWIDDLE_IM = twiddle_table()
 
 
 def _bfly(a_re, a_im, b_re, b_im, scale):
-    shift = 1 if scale else 0
-    s_re, c0 = sat16(round(a_re + b_re, shift))
-    s_im, c1 = sat16(round(a_im + b_im, shift))
-    d_re, c2 = sat16(round(a_re - b_re, shift))
-    d_im, c3 = sat16(round(a_im - b_im, shift))
+    if np.ndim(scale):
+        # one bit per transform, spread over the point axes
+        scaled = np.reshape(scale, np.shape(scale) + (1,) * (np.ndim(a_re) - np.ndim(scale)))
+
+        def scale_round(x):
+            return np.where(scaled, round(x, 1), x)
+    else:
+        shift = 1 if scale else 0
+
+        def scale_round(x):
+            return round(x, shift)
+
+    s_re, c0 = sat16(scale_round(a_re + b_re))
+    s_im, c1 = sat16(scale_round(a_im + b_im))
+    d_re, c2 = sat16(scale_round(a_re - b_re))
+    d_im, c3 = sat16(scale_round(a_im - b_im))
     return s_re, s_im, d_re, d_im, c0 | c1 | c2 | c3
 
 
@@ -48,11 +59,28 @@ def fft(re, im, nlog2, scale):
     """
     re = np.array(re, dtype=np.int64)
     im = np.array(im, dtype=np.int64)
+    return _transform(re, im, nlog2, scale_bits(scale, nlog2))
+
+
+def fft_masks(re, im, nlog2, masks):
+    """fft() with its own scaling mask per transform.
+
+    masks is an int array of the batch shape (the leading axes of re), bit i
+    scaling stage i of that transform. Returns (re, im, overflow) as fft().
+    """
+    re = np.array(re, dtype=np.int64)
+    im = np.array(im, dtype=np.int64)
+    masks = np.asarray(masks, dtype=np.int64)
+    if masks.shape != re.shape[:-1] or not masks.shape:
+        raise ValueError(f"expected masks of shape {re.shape[:-1]}, got {masks.shape}")
+    return _transform(re, im, nlog2, [(masks >> i) & 1 for i in range(nlog2)])
+
+
+def _transform(re, im, nlog2, bits):
     n = 1 << nlog2
     if re.shape[-1] != n or im.shape != re.shape:
         raise ValueError(f"expected {n} points on the last axis, got {re.shape}")
     batch = re.shape[:-1]
-    bits = scale_bits(scale, nlog2)
     flag = np.zeros(batch, dtype=bool)
 
     stage, m = 0, n

@@ -9,7 +9,7 @@ import numpy as np
 
 from . import fixed, ingress, stages
 from .chain import run_frame, run_recording
-from .fft import TWIDDLE_IM, TWIDDLE_RE, fft, reference_fft, to_natural
+from .fft import TWIDDLE_IM, TWIDDLE_RE, fft, fft_masks, reference_fft, to_natural
 from .params import Build, Profile, Tables, hann_window, map_entry
 from .reference import Target, float_chain, requirement_figures, synth_samples
 
@@ -80,6 +80,24 @@ def check_fft_transcription(quick):
             expect(np.array_equal(got_re[b], want_re) and np.array_equal(got_im[b], want_im),
                    f"fft {n} points scale {scale:#x} row {b} differs from the transcription")
             expect(bool(flags[b]) == want_flag, f"fft {n} overflow flag row {b}")
+
+
+def check_fft_masks():
+    rng = np.random.default_rng(23)
+    for nlog2 in range(1, 11):
+        n = 1 << nlog2
+        masks = rng.integers(0, 1 << 10, (3, 4))
+        masks[0, 0] = 0
+        masks[0, 1] = (1 << nlog2) - 1
+        level = rng.integers(1, 32768, (3, 4, 1))
+        re = rng.integers(-level, level + 1, (3, 4, n))
+        im = rng.integers(-level, level + 1, (3, 4, n))
+        got_re, got_im, flags = fft_masks(re, im, nlog2, masks)
+        for row in np.ndindex(masks.shape):
+            want_re, want_im, want_flag = fft(re[row], im[row], nlog2, int(masks[row]))
+            expect(np.array_equal(got_re[row], want_re) and np.array_equal(got_im[row], want_im),
+                   f"fft_masks {n} points mask {int(masks[row]):#x} differs from fft")
+            expect(bool(flags[row]) == want_flag, f"fft_masks {n} overflow flag mask {int(masks[row]):#x}")
 
 
 def check_fft_against_numpy():
@@ -808,6 +826,7 @@ def run_all(quick=False):
         ("sat16 and cmul", check_sat_and_cmul),
         ("twiddle table", check_twiddles),
         ("fft against transcription", lambda: check_fft_transcription(quick)),
+        ("fft with a mask per transform", check_fft_masks),
         ("fft against numpy and energy", check_fft_against_numpy),
         ("fft order and overflow", check_fft_order_and_overflow),
         ("DC removal and window", check_dc_window),

@@ -52,7 +52,7 @@ def main():
     meta = [int(line, 16) for line in (build / "range_meta.hex").read_text().split()]
     num_chirps, num_beats, pairs = meta[0], meta[1], meta[2]
     chirps = [int(line, 16) for line in (build / "range_chirp.hex").read_text().split()]
-    beats_in = read_hex(build / "range_in.hex")
+    beats_in = np.fromfile(build / "range_in.bin", dtype=">u8").astype(np.uint64)
     beats_out = read_hex(build / "range_dut.hex")
     if len(chirps) != num_chirps or len(beats_in) != num_beats or len(beats_out) != num_beats:
         print(f"FAIL: expected {num_beats} beats, recorded {len(beats_out)}")

@@ -1,9 +1,9 @@
 module tb_range_fft;
   import sgr_pkg::*;
 
-  localparam int unsigned MAX_CHIRPS = 64;
-  localparam int unsigned MAX_BEATS = 1 << 18;
-  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned MAX_CHIRPS = 2048;
+  localparam int unsigned MAX_BEATS = 1 << 22;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;  // plus two per beat
   localparam int unsigned CHIRP_CYCLES_MAX = 4100;  // 16 x 512 chirp at full rate
   localparam int unsigned RANGE_LOG2 = $clog2(RANGE_MAX);
 
@@ -67,6 +67,21 @@ module tb_range_fft;
     return result;
   endfunction
 
+  // Beat files hold 64-bit big-endian words.
+  task automatic read_beats(string path, ref logic [63:0] words[MAX_BEATS]);
+    int fd;
+    int bytes;
+    fd = $fopen(path, "rb");
+    if (fd == 0) begin
+      $fatal(1, "TEST FAILED: cannot open %s", path);
+    end
+    bytes = $fread(words, fd, 0, num_beats);
+    $fclose(fd);
+    if (bytes != 8 * num_beats) begin
+      $fatal(1, "TEST FAILED: %0d bytes in %s, expected %0d", bytes, path, 8 * num_beats);
+    end
+  endtask
+
   function automatic chirp_desc_t descriptor(int unsigned c);
     chirp_desc_t desc;
     desc = '0;
@@ -96,13 +111,14 @@ module tb_range_fft;
              meta[2], 1 << meta[3], NUM_PAIRS, RANGE_MAX);
     end
     $readmemh({dir, "/range_chirp.hex"}, chirp_words, 0, num_chirps - 1);
-    $readmemh({dir, "/range_in.hex"}, in_words, 0, num_beats - 1);
-    $readmemh({dir, "/range_out.hex"}, out_words, 0, num_beats - 1);
+    read_beats({dir, "/range_in.bin"}, in_words);
+    read_beats({dir, "/range_out.bin"}, out_words);
     first_beat[0] = 0;
     for (int unsigned c = 1; c < num_chirps; c++) begin
       first_beat[c] = first_beat[c-1] + chirp_beats(c - 1);
     end
-    dump = $fopen({dir, "/range_dut.hex"}, "w");
+    // The energy check reads the dump. +no_dump leaves it out for long runs.
+    dump = $test$plusargs("no_dump") ? 0 : $fopen({dir, "/range_dut.hex"}, "w");
   end
 
   // CLOCK COUNT AND WATCHDOG
@@ -119,7 +135,7 @@ module tb_range_fft;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > WATCHDOG_CYCLES + 2 * num_beats) begin
       $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
     end
   end
@@ -355,12 +371,14 @@ module tb_range_fft;
       expected.last = chirp_last;
       expected.sample[0] = word[31:0];
       expected.sample[1] = word[63:32];
-      $fdisplay(dump, "%016x", {out_beat.sample[1], out_beat.sample[0]});
+      if (dump != 0) begin
+        $fdisplay(dump, "%016x", {out_beat.sample[1], out_beat.sample[0]});
+      end
       if (out_beat !== expected) begin
         errors++;
         if (errors <= 10) begin
-          $display("mismatch chirp %0d (N %0d) beat %0d: pair %0d bin %0d last %0b err %04x data %016x, expected pair %0d bin %0d last %0b err %04x data %016x%s",
-                   c, 1 << n_log2, b, out_beat.pair, out_beat.bin, out_beat.last,
+          $display("mismatch chirp %0d (N %0d, range_scale %03x) beat %0d: pair %0d bin %0d last %0b err %04x data %016x, expected pair %0d bin %0d last %0b err %04x data %016x%s",
+                   c, 1 << n_log2, chirp_words[c][41:32], b, out_beat.pair, out_beat.bin, out_beat.last,
                    out_beat.desc.err, {out_beat.sample[1], out_beat.sample[0]}, expected.pair,
                    expected.bin, expected.last, expected.desc.err, word,
                    (out_beat.desc == expected.desc) ? "" : ", descriptor differs");
@@ -421,7 +439,9 @@ module tb_range_fft;
 
     wait (check_c == num_chirps);
     repeat (10) @(posedge clk);
-    $fclose(dump);
+    if (dump != 0) begin
+      $fclose(dump);
+    end
     $display("last beat out at cycle %0d", end_cycle[num_chirps-1]);
     if (out_valid) begin
       errors++;

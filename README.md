@@ -69,6 +69,7 @@ Only figures that a make target measured are listed.
 | figure | required | measured | target |
 |---|---|---|---|
 | 16 x 512 range FFT chirp, back to back | about 4,100 cycles | 4,096 cycles | `make test` (dv/unit/range_fft/range_fft_full_rate.f) |
+| range FFT scaling patterns of the used stages at N = 128, 256, 512 and 1024 | every pattern, bit-true against the reference model | all 1,920 patterns bit-true with their overflow flags, one 4-channel chirp each at full rate in the `rx4` build | `make test` (dv/unit/range_fft/range_fft_scale_patterns.f) |
 | 128 x 192 Doppler plane with fill and write-back | about 6,144 cycles | 6,144.3 cycles | `make test` (dv/unit/doppler/doppler_rate.f) |
 | angle engine, detections back to back | 512 cycles each | 512.0 cycles | `make test` (dv/unit/angle/angle_rate.f) |
 | CFAR with every test on, Td = Tr = 16, L = 256 | at least one cell per 8 cycles | 5.16 cycles per cell | `make test` (dv/unit/cfar/cfar_modes.f) |
