@@ -16,7 +16,7 @@ FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_inden
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
 .PHONY: all ci lint test elab formal elab-formal mutants mutants-ci model regress release synth floorplan pnr \
-	format clean coverage
+	format clean coverage formal_deep
 
 all: ci
 
@@ -57,6 +57,14 @@ coverage:
 # OUTSIDE CI
 model:
 	bash dv/murphi/run.sh
+
+# The read-tag harness of make formal at depth 38, whose last step is the first where the
+# Doppler client can hold all 24 tags. It runs abc bmc3, about four times faster here than
+# the smtbmc solvers. A time-out after 6 hours fails the target like any other result but PASS.
+formal_deep:
+	mkdir -p build/formal
+	$(TIMED) { TMPDIR=/tmp sby -f -d build/formal/mem_port_tags_deep dv/formal/mem_port.sby tags_deep; \
+		[ "$$(awk '{print $$1}' build/formal/mem_port_tags_deep/status 2>/dev/null)" = PASS ]; }
 
 # Long tests whose feature and corner case a shorter test of make test reaches, listed in
 # dv/regress.txt with that test

@@ -1,14 +1,18 @@
 [tasks]
-tags
-writes
-order
-cover
-tag_limit
+tags: tag_harness smt_engine
+tags_deep: tag_harness
+writes: smt_engine
+order: smt_engine
+cover: smt_engine
+tag_limit: tag_harness
 
 [options]
 tags: mode bmc
 tags: depth 20
 tags: timeout 900
+tags_deep: mode bmc
+tags_deep: depth 38
+tags_deep: timeout 21600
 writes: mode bmc
 writes: depth 37
 writes: timeout 600
@@ -21,15 +25,15 @@ tag_limit: mode cover
 tag_limit: depth 40
 
 [engines]
-~tag_limit: smtbmc bitwuzla
+smt_engine: smtbmc bitwuzla
+tags_deep: abc bmc3
 tag_limit: smtbmc yices
 
 [script]
-tags: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_TAG_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
+tag_harness: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_TAG_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
 writes: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_WRITE_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
 order: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_WRITE_TASK -D FV_ORDER_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
 cover: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
-tag_limit: read_slang -D SYNTHESIS -D SGR_RANGE_MAX=256 -D FV_TAG_TASK sgr_pkg.sv sgr_mem_port.sv fv_mem_port.sv --top fv_mem_port
 prep -top fv_mem_port
 # The write tasks take the read error flag as a free input. It only holds a
 # failing B response back while a read error takes the error log.
