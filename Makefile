@@ -59,8 +59,9 @@ model:
 	bash dv/murphi/run.sh
 
 # The read-tag harness of make formal at depth 38, whose last step is the first where the
-# Doppler client can hold all 24 tags. It runs abc bmc3, about four times faster here than
-# the smtbmc solvers. A time-out after 6 hours fails the target like any other result but PASS.
+# Doppler client can hold all 24 tags. It runs abc bmc3, which is faster on this harness than
+# smtbmc with bitwuzla, yices or boolector. A time-out after 6 hours fails the target, as does
+# any result but PASS.
 formal_deep:
 	mkdir -p build/formal
 	$(TIMED) { TMPDIR=/tmp sby -f -d build/formal/mem_port_tags_deep dv/formal/mem_port.sby tags_deep; \

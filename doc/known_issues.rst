@@ -22,7 +22,7 @@ Targets missed or not measured
 Verification gaps
 -----------------
 
-- The memory-port read-tag proof in ``make formal`` is bounded at depth 20, and the Doppler client needs 37 steps to hold all 24 of its tags. The port takes at most two tags in three cycles (a request that crosses 4 KiB), so no environment reaches the limit sooner, and the ``tag_limit`` cover reaches it at step 37. The read-tag task takes 172 s of one core at depth 20 and its last steps take 20 to 45 s each and grow with depth, so depth 37 does not fit the budget of a proof. Write completions are bounded at depth 37 and their order per client at depth 14, both on the write side alone. Unbounded proofs did not close. ``abc pdr`` on the read side alone proved 104 of its 118 assertions in 12 minutes and no more in the next 8. k-induction did not finish its step in runs of 2 to 11 minutes, on the read side with its helper invariants (yices at k = 1 and 4, boolector at k = 1) and on the write side with invariants written for the write slots, order queues, B queue and the picked request (yices and bitwuzla, k = 1 and 2). Those write-side invariants are not in the harness. The completion property counts unreported B responses in 6 bits, and the count gains one for each request that crosses 4 KiB, so it holds only for fewer than 64 such requests (about 190 cycles) and must be restated for an unbounded proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
+- The memory-port read-tag proof is bounded. In ``make formal`` it runs to depth 20 in 172 s, and the Doppler client needs 37 steps to hold all 24 of its tags. The port takes at most two tags in three cycles (a request that crosses 4 KiB), so no environment reaches the limit sooner, and the ``tag_limit`` cover reaches it at step 37. ``make formal_deep`` runs the same harness and assertions outside CI to depth 38, which checks steps 0 to 37, and passed in 2,018 s wall and 1,946 CPU s on one core. Its last steps took 2.5 to 3.5 minutes each. It uses ``abc bmc3``, which was faster at depth 20 than ``smtbmc`` with bitwuzla, yices or boolector. States after step 37, such as a client that stays at its limit while its responses return, are not checked. Write completions are bounded at depth 37 and their order per client at depth 14, both on the write side alone. Unbounded proofs did not close. ``abc pdr`` on the read side alone proved 104 of its 118 assertions in 12 minutes and no more in the next 8. k-induction did not finish its step in runs of 2 to 11 minutes, on the read side with its helper invariants (yices at k = 1 and 4, boolector at k = 1) and on the write side with invariants written for the write slots, order queues, B queue and the picked request (yices and bitwuzla, k = 1 and 2). Those write-side invariants are not in the harness. The completion property counts unreported B responses in 6 bits, and the count gains one for each request that crosses 4 KiB, so it holds only for fewer than 64 such requests (about 190 cycles) and must be restated for an unbounded proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
 - The cube writer proofs cut away the tile buffer and tie ``abort_i`` low, so the data in each beat, aborted frames and tile ECC are not proved. The Doppler engine proof runs at ``NUM_RX = 4``, ``L = 32`` and ``N`` of 128 or 256, and cuts away the compute lanes, power unit, plane buffers and writer, so it sees write-back where a plane buffer is handed to the writer. The writer's burst addresses are checked only by the bound checker in the Doppler unit tests.
 - The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 37 for completions per B response, 14 for their order per client).
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.

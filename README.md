@@ -47,6 +47,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer, the memory port's read tags (with a cover of the Doppler client at its tag limit), write completions and their order per client, the cube writer's bursts and frame completion, the Doppler plane fill, and the Doppler engine's cube reads and plane hand-over to write-back, with the eqy proofs of the equivalent mutant rows (`make ci` runs it beside `make elab`) |
+| `make formal_deep` | the memory port's read-tag assertions of `make formal` checked to depth 38 with abc bmc3, through the step where the Doppler client first holds its 24 tags (outside CI, about 35 minutes of one core) |
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
 | `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` from every test of `make test` and `make regress` (outside CI; `TESTS=` picks a subset). Assertion macro lines, the entries of generated ROM tables and the RAM wrappers' macro-choice functions are excluded, with the reasons in `scripts/coverage.py` |
 | `make gates`, `make gates_pair`, `make gates_reset` | a synthesized netlist with the ASAP7 cell models and our macro models: one test in Verilator from random state (a unit netlist runs inside the RTL of the rest of the block, or beside its own RTL with every output compared), and Icarus from X through reset with every control output checked (outside CI; `GATES_NETLIST`, `GATES_TEST`, `SGR_TOP` pick the run, see the gate-level notes in `dv/gates`) |
@@ -78,7 +79,7 @@ Only figures that a make target measured are listed.
 | 64 x 16 angle transform energy against its grid under the scaling schedule | within rounding | 146 transforms in four tests, worst 0.097 of the rounding bound, 10 clipped ones skipped | `make test` (dv/unit/angle/angle_random.f, angle_rx4.f, angle_rx8.f, angle_stall.f) |
 | Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), 163 s | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
-| memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | not met: bounded at depth 20, 172 s; the cover first holds 24 tags at step 37 | `make formal` |
+| memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20 in 172 s | `make formal_deep`, `make formal` |
 | synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`); repair, CFAR, range FFT, angle and Doppler not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
