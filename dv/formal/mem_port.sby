@@ -1,6 +1,6 @@
 [tasks]
-tags: tag_harness smt_engine
-tags_deep: tag_harness
+tags: tag_harness bmc3_engine
+tags_deep: tag_harness bmc3_engine
 writes: smt_engine
 order: smt_engine
 cover: smt_engine
@@ -26,7 +26,7 @@ tag_limit: depth 40
 
 [engines]
 smt_engine: smtbmc bitwuzla
-tags_deep: abc bmc3
+bmc3_engine: abc bmc3
 tag_limit: smtbmc yices
 
 [script]
