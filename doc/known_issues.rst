@@ -46,7 +46,7 @@ Verification gaps
 - The range FFT is not tested with every scaling pattern of every size. The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256). The range FFT unit tests add 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points).
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
-- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it. Repair, CFAR, the range FFT, the angle engine and the Doppler engine have not run as gates. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it. ``e2e_small`` also passes bit-true with the range FFT (141,581 cells, 1,791 s to build the model and 557 s of CPU to run) and the angle engine (174,288 cells, 1,552 s and 590 s) as gates. The range FFT netlist also matches its RTL on every valid output in every cycle when run beside it. The angle engine has not been run beside its RTL (``make gates_pair``). Repair, CFAR and the Doppler engine have not run as gates. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
 - The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.

@@ -79,7 +79,7 @@ Only figures that a make target measured are listed.
 | Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), 163 s | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
 | memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | not met: bounded at depth 20, 172 s; the cover first holds 24 tags at step 37 | `make formal` |
-| synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`); repair, CFAR, range FFT, angle and Doppler not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
+| synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer and ingress as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`); `e2e_small` bit-true with the range FFT (141,581 cells) and the angle engine (174,288 cells) as gates, the range FFT netlist equal to its RTL on every valid output in every cycle, the angle engine not run side by side; repair, CFAR and Doppler not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
 | useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
