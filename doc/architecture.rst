@@ -569,7 +569,7 @@ The memory-port proof is split by side. The read side never reads write-side sta
 
 A granted read request stays in the split stage until its last piece is loaded on AR, and no request is granted meanwhile. A request that crosses 4 KiB puts two pieces on AR in three cycles, which is the fastest rate at which a client takes tags. The Doppler client therefore holds 16 tags at step 25 at the earliest and all 24 at step 37, which the ``tag_limit`` cover reaches (read environment only, 25 s). An environment that requests every cycle and holds every R response reaches the limit no sooner, so a bounded read-tag proof that sees the limit needs depth 38, whose last step is step 37.
 
-The ``tags`` task takes 172 s of one core at depth 20, and its last steps take 20 to 45 s each and grow with depth, so ``make formal`` stops there. The ``tags_deep`` task runs the same harness to depth 38 with ``abc bmc3`` outside CI (``make formal_deep``, 2,018 s of one core). Unbounded proofs were tried and did not close:
+The ``tags`` task took 172 s of one core at depth 20 with ``smtbmc`` and bitwuzla, and its last steps took 20 to 45 s each and grew with depth, so ``make formal`` stops there. It now runs on ``abc bmc3``, in 68 s. The ``tags_deep`` task runs the same harness to depth 38 with ``abc bmc3`` outside CI (``make formal_deep``, 2,018 s of one core). Unbounded proofs were tried and did not close:
 
 - ``abc pdr`` ran 1,500 s on the whole harness without a result. On the read side alone it proved 104 of the 118 assertions in its first 12 minutes and none in the next 8, and it was stopped with the rest open.
 - k-induction on the read side with the helper invariants did not finish its step before it was stopped (yices and boolector at k = 1 after 4 to 5 minutes, yices at k = 4 after 11 minutes).

@@ -80,7 +80,7 @@ Only figures that a make target measured are listed.
 | 64 x 16 angle transform energy against its grid under the scaling schedule | within rounding | 146 transforms in four tests, worst 0.097 of the rounding bound, 10 clipped ones skipped | `make test` (dv/unit/angle/angle_random.f, angle_rx4.f, angle_rx8.f, angle_stall.f) |
 | Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), 163 s | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
-| memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20 in 172 s | `make formal_deep`, `make formal` |
+| memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20, also with abc bmc3, in 68 s | `make formal_deep`, `make formal` |
 | synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists but the angle engine's equal to its RTL on every valid output in every cycle (`make gates_pair`, not run on the angle engine); Doppler engine not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
