@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Coverage is not part of CI. ``make coverage`` ran on the whole suite once, on the RTL before the frame profile taken at the frame-start beat: 126 tests passed and the three that were known failures then were skipped, in 4,237 s wall on four cores and 8,399 CPU s. Every unit reached 90% of its lines and branches (the lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%) except ``common`` at 65.7% of lines and 83.3% of branches. Nearly all holes of ``common`` were the RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, so no simulation counts them. ``scripts/coverage.py`` now leaves them out with that reason. With the exclusion, the twelve ``common`` unit tests and ``ecc_injection`` give ``common`` 100.0% of lines (190 of 190) and 98.8% of branches (1,511 of 1,530). The whole suite has not been run again since, so the target is met for ``common`` only on that subset. An instrumented top-level model now builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), after the coverage build was split into several files so that its cold code is compiled at ``-O0``, but an instrumented simulation takes 1.5 to 2.0 times as long. Running the suite instrumented instead of plain would take the two-core CI run to about 91 to 138 minutes, over the 60-minute limit, so CI runs the plain suite.
+- Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 
 Targets missed or not measured
 ------------------------------
@@ -32,7 +32,7 @@ Verification gaps
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells. It runs in ``make regress`` only, so CI checks a full list at the top level with 64 entries (``list64``) and at 4,096 entries in the detection-list unit test only.
 - ``slot_wait`` runs in ``make regress`` only. CI keeps ``slot_wait_held_plane``, where frame 2 also waits for a slot freed late, but the held burst is the first of the last plane, not the last burst, so CI does not run a slot waiting on a single outstanding write-back burst.
-- The whole-suite coverage run missed 20 of 146 cover points. Each is hit now by a unit test added after that run, counted in a ``make coverage`` run of those tests alone: both abort reasons in one cycle (``cover_abort`` and the ingress unit's own point) by ``ingress_both_reasons``, unscaled chirps at ``N`` of 256, 512 and 1024 by ``range_fft_unscaled``, the angle record unit's two slots pending at once by ``angle_pair_events``, single and double plane buffer ECC errors in the rx4 and rx8 builds by ``doppler_ecc_rx4`` and ``doppler_ecc_rx8``, a power row waiting for the ring by ``doppler_ring_wait``, a grant while the other slot drains an aborted frame by ``ctrl_request_race``, and a unit and APB access of one table in the same cycle in all seven table parameter sets by ``ctrl_table_share`` in the default, rx4 and rx8 builds. Both slots publishing in the Doppler engine in one cycle was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
+- Both slots publishing in the Doppler engine in one cycle has no cover point. It was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).

@@ -95,7 +95,7 @@ Only figures that a make target measured are listed.
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
 | core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | met on the RTL before the commit-race and chirp-buffer fixes, with the unbuffered reset synchronizer left out of timing: worst setup +199.6 ps (cube writer, from `m_axi_wready_i`), no failing endpoint; hold -2.0 ps on 1,117 endpoints (flops driving macro data pins, ideal clocks); 907,089 cells, 717,190 um2, 272 macros, 53 min | `make synth` |
 | core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit, no failing endpoint: CFAR +681.1 ps, repair +711.6 ps, ingress +819.3 ps, cube writer +690.2 ps, detection list +1,271.0 ps, memory port +609.8 ps, point-cloud writer +657.2 ps, control +860.6 ps, range FFT +799.4 ps, angle +603.4 ps; Doppler engine as one block +539.3 ps (344,284 cells, 90 macros, 35 min), and its parts compute +1,062.2 ps, plane buffers +987.6 ps, writer +901.2 ps, fill +1,152.3 ps, power +649.7 ps | `make floorplan` |
-| RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 126 tests (the three known failures then skipped): block 96.9% of lines and 93.8% of branches, every unit at 90% or more except `common` (65.7% and 83.3%, RAM wrapper functions evaluated at elaboration; with those excluded, 100.0% and 98.8% on the `common` unit tests and `ecc_injection`, the whole suite not rerun); 126 of 146 cover points hit, including the profile change during angle work and resets during angle, point-cloud and APB traffic, and six more hit since by new unit tests | `make coverage` |
+| RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 93 rows: 83 killed, 8 proved equivalent in `make formal`, 2 waived | `make ci` (`make mutants-ci`) |
 | CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 98 min 52 s and 7,488 CPU s on a commit before the last two proofs, on a machine loaded by other jobs for the first 45 minutes of the run; the final suite used 8,304 CPU s, about 70 minutes of two idle cores by that count. After the mutant, formal and regression cuts the steps, measured one at a time, add up to about 6,200 to 6,400 CPU s, about 52 to 54 minutes of two idle cores, and `.ci/run` has not been timed again | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
