@@ -82,26 +82,26 @@ Only figures that a make target measured are listed.
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
 | memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20, also with abc bmc3, in 68 s | `make formal_deep`, `make formal` |
 | synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists but the angle engine's equal to its RTL on every valid output in every cycle (`make gates_pair`, not run on the angle engine); Doppler engine not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
-| synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
+| synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB, on the netlist of the RTL before the commit-race and chirp-buffer fixes | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
 | useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
 | last record after the last chirp, full profile, three frames | within 15 ms | 8.81 ms worst | `make release` (dv/top/release/full_profile.f) |
 | useful beats, full profile | 80% plane reads, 70% cube writes | 88.3% and 89.8% worst | `make release` (dv/top/release/full_profile.f) |
-| worst-case frame, 4,096 detections in the far half of range | within 15 ms | 10.48 ms, 86.2% and 90.0% useful beats | `make release` (dv/top/release/far_half_4096.f) |
+| worst-case frame, 4,096 detections in the far half of range | within 15 ms | 10.48 ms, 86.1% plane reads and 90.0% cube writes useful | `make release` (dv/top/release/far_half_4096.f) |
 | range-Doppler rms error of the RTL's Doppler cube against float64, full profile | at least 70 dB below the strongest cell | 97.8 dB below in every frame | `make release` (dv/top/release/full_profile.f) |
 | two targets 60 dB apart, full profile, RTL | both detected | both detected in every frame | `make release` (dv/top/release/full_profile.f) |
 | two targets 60 dB apart, N = 128, RTL | both detected | both detected, SNR 30.7 dB and 33.3 dB | `make test` (dv/top/two_targets_60db.f) |
 | Doppler cube against the clean float64 chain with interfering chirps, reference model | closer with repair on | -58.8 dB on, -45.0 dB off | `make test` (dv/top/interference_repair.f) |
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
 | core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | met on the RTL before the commit-race and chirp-buffer fixes, with the unbuffered reset synchronizer left out of timing: worst setup +199.6 ps (cube writer, from `m_axi_wready_i`), no failing endpoint; hold -2.0 ps on 1,117 endpoints (flops driving macro data pins, ideal clocks); 907,089 cells, 717,190 um2, 272 macros, 53 min | `make synth` |
-| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit, no failing endpoint: CFAR +681.1 ps, repair +711.6 ps, ingress +819.3 ps, cube writer +690.2 ps, detection list +1,271.0 ps, memory port +609.8 ps, point-cloud writer +657.2 ps, control +860.6 ps, range FFT +799.4 ps, angle +603.4 ps; Doppler engine as one block +539.3 ps (344,284 cells, 90 macros, 35 min), and its parts compute +1,062.2 ps, plane buffers +987.6 ps, writer +901.2 ps, fill +1,152.3 ps, power +649.7 ps | `make floorplan` |
+| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit, no failing endpoint, control and the Doppler engine on their RTL before the last changes to them: CFAR +681.1 ps, repair +711.6 ps, ingress +819.3 ps, cube writer +690.2 ps, detection list +1,271.0 ps, memory port +609.8 ps, point-cloud writer +657.2 ps, control +860.6 ps, range FFT +799.4 ps, angle +603.4 ps; Doppler engine as one block +539.3 ps (344,284 cells, 90 macros, 35 min), and its parts compute +1,062.2 ps, plane buffers +987.6 ps, writer +901.2 ps, fill +1,152.3 ps, power +649.7 ps | `make floorplan` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 93 rows: 83 killed, 8 proved equivalent in `make formal`, 2 waived | `make ci` (`make mutants-ci`) |
 | CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 98 min 52 s and 7,488 CPU s on a commit before the last two proofs, on a machine loaded by other jobs for the first 45 minutes of the run; the final suite used 8,304 CPU s, about 70 minutes of two idle cores by that count. After the mutant, formal and regression cuts the steps, measured one at a time, add up to about 6,200 to 6,400 CPU s, about 52 to 54 minutes of two idle cores, and `.ci/run` has not been timed again | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-The figures of `make release` were measured on the RTL before the one-port detection list and range FFT delay lines, the ingress split, the Doppler read change and the frame profile taken at the frame-start beat, and `make release` has not been run since. The range FFT unit tests and the ingress port traces gave the same cycle counts before and after the first three changes, and the detection list's shortest path became one cycle shorter. The whole-block synthesis ran on the RTL before the frame profile, `ENABLE` and slot states taken at the frame-start beat, which add a two-deep copy of the committed profile and six flops to control and an assertion to ingress. Everything not measured is listed in Known issues.
+The figures of `make release` were measured on the RTL before the region check took its bases from the same register stage as their ends. That change alters only the refusal reasons of a frame refused while a region register is written at its frame-start beat, which no release run does, and `make release` (29 minutes) was not run again in the time left. The whole-block synthesis and `make gates_reset` ran on the RTL before the commit-race and chirp-buffer fixes, and the per-unit estimates of control and the Doppler engine on their RTL before the frame-start-beat and publish changes. The control unit's netlist in `make gates` and `make gates_pair` was synthesized before the region-check change. Everything not measured is listed in Known issues.
 
 ## Release 1.0
 
-This RTL is release 1.0, and `ID` reads 0x53520100 (block 0x5352, major 1, minor 0). For it we ran `make ci` (lint, test, elab, formal and every mutant row), `make synth` and `make gates_reset` on the whole block, `make gates` with four unit netlists inside the RTL block (two pass, two fail), `make floorplan` on every unit and `make coverage` on the suite, with the results above. We did not run `make release` on this RTL, a top-level test on the whole-block netlist (it does not fit the machine), or a layout to the end of routing of any unit. Those misses, the failing tests and the open verification gaps are in the known-issues list (`doc/known_issues.rst`).
+This RTL is release 1.0, and `ID` reads 0x53520100 (block 0x5352, major 1, minor 0). For it we ran `make ci` (lint, test, elab, formal and every mutant row), `make coverage` and `make formal_deep`, and `make gates` with ten of the eleven unit netlists inside the RTL block and `make gates_pair` with nine of them, with the results above. `make release`, `make synth` and `make gates_reset` on the whole block, `make floorplan` of control and the Doppler engine, and the control unit's gate-level runs used earlier RTL, as the paragraph above says. We did not run a top-level test on the whole-block netlist (it does not fit the machine), the Doppler engine as gates, the angle engine beside its netlist, or a layout to the end of routing of any unit. Those misses, the failing test and the open verification gaps are in Known issues.
