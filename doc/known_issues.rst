@@ -66,7 +66,8 @@ Weaknesses found by review or reading
 - The point-cloud writer takes one record every three cycles, against the plan's two, because its free-space count is pipelined.
 - The memory port uses the synchronized reset as data in its read and write eligibility and in ``RREADY``, so its grant paths go through gates that the reset tree also drives. Before placement that tree is unbuffered, which is why ``make synth`` leaves the reset synchronizer out of timing, and the paths are timed only after placement buffers the tree.
 - The control unit checks the regions of a frame two cycles after its frame-start beat, from bases and ends registered together in the beat's cycle, so a region write after the beat reaches no frame it could change. ``ctrl_region_race`` makes a region write from two cycles before to two cycles after the beat of a refused frame and checks its refusal reasons. No APB sequence can write a region around the beat of a granted frame, and an assertion watches for it.
-- ``scripts/run_test.sh`` builds a model again when an RTL file, an RTL include or a top-level testbench include changes, but not when an include file of a unit testbench changes (for example ``dv/unit/ctrl/ctrl_race_tests.svh``). A build folder that already holds the model then runs the old testbench.
+- ``ctrl_region_race`` writes a region register that leaves the regions valid before and after the write. A write at the beat that makes them invalid, which must leave the frame refused for ``disabled`` alone, is not tested.
+- ``scripts/run_test.sh`` counts in a model's stamp the include files that lie beside the RTL, beside the top-level testbench and beside each file named in a test's list. An include file elsewhere, reached only through an include path, does not make the model build again.
 - Verilator gate-level runs take a copy of the ASAP7 sequential cells whose flops update with nonblocking writes, because Verilator writes the state of the platform's UDPs with blocking writes and RTL beside a netlist could read a flop's new value in the edge that sets it. The copy keeps RTL and netlist flops free of races only while the netlist's clock reaches its flops through combinational cells, with no clock gate or divider, which holds for every netlist of ``make synth`` so far. It also does not model the release of reset while set is held on the asynchronous flop cell, a case that synthesis does not produce because it ties one of the two. ``make gates_reset`` still uses the platform's models, because it checks their handling of X, so a macro model inside a netlist could still see a flop's new value there.
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.
 - In ``e2e_small`` bits 23 and 24 of the noise estimate are equal in every beat out of the detection list, so a detection-list netlist with ``out_o[40]`` fed from bit 41 passes it, as gates and side by side. The detection list's own gate-level testbench catches that fault.
