@@ -11,7 +11,7 @@ Features not built
 Targets missed or not measured
 ------------------------------
 
-- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the commit-race and chirp-buffer fixes (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +199.6 ps in the cube writer, in 53 min. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the same netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The fix made after the synthesis changes the ingress and control units, and ``make floorplan`` of both on the final RTL passes with no failing endpoint (control +860.6 ps at 23,358 cells, ingress +819.3 ps at 54,240 cells).
+- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose last ``make floorplan`` (+860.6 ps at 23,358 cells) ran before its frame-start-beat and region-check changes and was not run again.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.

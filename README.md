@@ -93,7 +93,7 @@ Only figures that a make target measured are listed.
 | two targets 60 dB apart, N = 128, RTL | both detected | both detected, SNR 30.7 dB and 33.3 dB | `make test` (dv/top/two_targets_60db.f) |
 | Doppler cube against the clean float64 chain with interfering chirps, reference model | closer with repair on | -58.8 dB on, -45.0 dB off | `make test` (dv/top/interference_repair.f) |
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
-| core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | met on the RTL before the commit-race and chirp-buffer fixes, with the unbuffered reset synchronizer left out of timing: worst setup +199.6 ps (cube writer, from `m_axi_wready_i`), no failing endpoint; hold -2.0 ps on 1,117 endpoints (flops driving macro data pins, ideal clocks); 907,089 cells, 717,190 um2, 272 macros, 53 min | `make synth` |
+| core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | met on the RTL before the region-check change, with the unbuffered reset synchronizer left out of timing: worst setup +271.0 ps (cube writer, from `m_axi_wready_i`), no failing endpoint; hold -2.0 ps on 1,117 endpoints (flops driving macro data pins, ideal clocks); 906,140 cells, 717,291 um2, 272 macros; Yosys 2 h 18 min and 4.1 GB on four cores of a machine shared with other jobs, 3 h 1 min in all with the timing report | `make synth` |
 | core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit, no failing endpoint, control and the Doppler engine on their RTL before the last changes to them: CFAR +681.1 ps, repair +711.6 ps, ingress +819.3 ps, cube writer +690.2 ps, detection list +1,271.0 ps, memory port +609.8 ps, point-cloud writer +657.2 ps, control +860.6 ps, range FFT +799.4 ps, angle +603.4 ps; Doppler engine as one block +539.3 ps (344,284 cells, 90 macros, 35 min), and its parts compute +1,062.2 ps, plane buffers +987.6 ps, writer +901.2 ps, fill +1,152.3 ps, power +649.7 ps | `make floorplan` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 93 rows: 83 killed, 8 proved equivalent in `make formal`, 2 waived | `make ci` (`make mutants-ci`) |
