@@ -16,7 +16,7 @@ Targets missed or not measured
 - No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
 - A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
 - The default build maps to 272 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI has not been run as a whole on two cores since its steps were cut, so its time there is an estimate from the steps. The last full ``.ci/run`` on a clean clone used 8,304 CPU seconds (test 4,598, formal 1,242, mutants 2,250, elab 130, lint 80), about 70 minutes on two idle cores against the 60 it must stay within (the hard limit is 120). Since then the mutant runner stops a row's simulation at the first error line that its testbench prints, leaves loops of more than 3,000 statements rolled in mutant builds and starts the model groups with the most rows first. The formal step starts its proofs longest first, and ``list_overflow_4096`` and ``slot_wait`` moved to ``make regress`` (each with the test that keeps its feature and corner case in ``dv/regress.txt``). We measured the steps at two jobs on a loaded 8-core machine. The test step took 4,540 CPU s with both moved tests in, which took 146 and 124 s, so about 4,270 without them. Formal took 1,078 CPU s and 545 s wall, and the mutants 596 CPU s and 297 s wall with all 93 rows giving the same outcome as before (1,212 CPU s without the loop limit, and 1,758 s in a run where most rows had no stop either). The mutant figure had part of its compiler cache warm, and a cold cache adds at most about 230 s, the first build of each of the 21 model groups. With elab and lint as before, ``make ci`` comes to about 6,200 to 6,400 CPU seconds, about 52 to 54 minutes on two idle cores. Most of it is top-level simulation at about 30,000 cycles per CPU second (``chirp_timing`` alone took 618 s with the default model's build, ``error_table_list64`` 362 s with the ``list64`` build). The test step's models are still built with Verilator's default unrolling, which spends about 17 s on each of the six cube writer test models. The six eqy proofs take about 500 s, nearly all of it one Yosys process of about 0.15 s for each of their 3,340 partitions (974 for the CFAR lanes and 1,094 for the detection list).
+- CI takes 75 min 38 s on two cores, over the 60 minutes it must stay within (the hard limit is 120). We timed ``.ci/run`` on a clean clone under ``taskset -c 0,1`` with an empty HOME, while cores 2 to 7 held only the whole-block synthesis. It passed and used 8,990 CPU s: lint 105 s, test 5,951 s, elab 121 s, formal 1,048 s and the mutants 1,762 s. The earlier estimate of 52 to 54 minutes counted the test step at about 4,270 CPU s from runs with a warm compiler cache. In CI the cache starts empty, and the 53 model builds of the test step took 1,802 s of the 5,951. Simulation took most of the rest, with ``chirp_timing`` at 860 s and ``error_table_list64`` at 508 s. The mutant step took 894 s wall for its 93 rows, twice the 297 s measured with a warm cache. Cutting CI further needs fewer or cheaper model builds (one top-level model for more of the tests, or a compiler cache that CI keeps) or shorter top-level tests, and none of these has been tried.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps

@@ -45,7 +45,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build, and the generated register files against their source |
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
-| `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line |
+| `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line (`TESTS=` picks a subset) |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer, the memory port's read tags (with a cover of the Doppler client at its tag limit), write completions and their order per client, the cube writer's bursts and frame completion, the Doppler plane fill, and the Doppler engine's cube reads and plane hand-over to write-back, with the eqy proofs of the equivalent mutant rows (`make ci` runs it beside `make elab`) |
 | `make formal_deep` | the memory port's read-tag assertions of `make formal` checked to depth 38 with abc bmc3, through the step where the Doppler client first holds its 24 tags (outside CI, about 35 minutes of one core) |
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
@@ -97,7 +97,7 @@ Only figures that a make target measured are listed.
 | core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit, no failing endpoint, control and the Doppler engine on their RTL before the last changes to them: CFAR +681.1 ps, repair +711.6 ps, ingress +819.3 ps, cube writer +690.2 ps, detection list +1,271.0 ps, memory port +609.8 ps, point-cloud writer +657.2 ps, control +860.6 ps, range FFT +799.4 ps, angle +603.4 ps; Doppler engine as one block +539.3 ps (344,284 cells, 90 macros, 35 min), and its parts compute +1,062.2 ps, plane buffers +987.6 ps, writer +901.2 ps, fill +1,152.3 ps, power +649.7 ps | `make floorplan` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 93 rows: 83 killed, 8 proved equivalent in `make formal`, 2 waived | `make ci` (`make mutants-ci`) |
-| CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 98 min 52 s and 7,488 CPU s on a commit before the last two proofs, on a machine loaded by other jobs for the first 45 minutes of the run; the final suite used 8,304 CPU s, about 70 minutes of two idle cores by that count. After the mutant, formal and regression cuts the steps, measured one at a time, add up to about 6,200 to 6,400 CPU s, about 52 to 54 minutes of two idle cores, and `.ci/run` has not been timed again | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
+| CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 75 min 38 s and 8,990 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 53 s, test 50 min with 141 passed and the known failure skipped, elab and formal side by side 10 min, mutants 15 min with 83 killed, 8 proved and 2 waived); cores 2 to 7 held only the whole-block synthesis (one thread for the first 17 minutes, then its four-thread timing report) | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
 The figures of `make release` were measured on the RTL before the region check took its bases from the same register stage as their ends. That change alters only the refusal reasons of a frame refused while a region register is written at its frame-start beat, which no release run does, and `make release` (29 minutes) was not run again in the time left. The whole-block synthesis and `make gates_reset` ran on the RTL before the commit-race and chirp-buffer fixes, and the per-unit estimates of control and the Doppler engine on their RTL before the frame-start-beat and publish changes. The control unit's netlist in `make gates` and `make gates_pair` was synthesized before the region-check change. Everything not measured is listed in Known issues.
