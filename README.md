@@ -82,7 +82,7 @@ Only figures that a make target measured are listed.
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
 | memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20, also with abc bmc3, in 68 s | `make formal_deep`, `make formal` |
 | synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists but the angle engine's equal to its RTL on every valid output in every cycle (`make gates_pair`, not run on the angle engine); Doppler engine not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f` |
-| synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 907,089 cells, 5 min 29 s, 9.8 GB, on the netlist of the RTL before the commit-race and chirp-buffer fixes | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
+| synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 906,140 cells, 6 min 28 s, 9.8 GB, on the netlist of the RTL before the region-check change | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
 | useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
 | last record after the last chirp, full profile, three frames | within 15 ms | 8.81 ms worst | `make release` (dv/top/release/full_profile.f) |
@@ -100,7 +100,7 @@ Only figures that a make target measured are listed.
 | CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 75 min 38 s and 8,990 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 53 s, test 50 min with 141 passed and the known failure skipped, elab and formal side by side 10 min, mutants 15 min with 83 killed, 8 proved and 2 waived); cores 2 to 7 held only the whole-block synthesis (one thread for the first 17 minutes, then its four-thread timing report) | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-The figures of `make release` were measured on the RTL before the region check took its bases from the same register stage as their ends. That change alters only the refusal reasons of a frame refused while a region register is written at its frame-start beat, which no release run does, and `make release` (29 minutes) was not run again in the time left. The whole-block synthesis and `make gates_reset` ran on the RTL before the commit-race and chirp-buffer fixes, and the per-unit estimates of control and the Doppler engine on their RTL before the frame-start-beat and publish changes. The control unit's netlist in `make gates` and `make gates_pair` was synthesized before the region-check change. Everything not measured is listed in Known issues.
+The figures of `make release` were measured on the RTL before the region check took its bases from the same register stage as their ends. That change alters only the refusal reasons of a frame refused while a region register is written at its frame-start beat, which no release run does, and `make release` (29 minutes) was not run again in the time left. The whole-block synthesis and `make gates_reset` ran on the RTL before that change too, and the per-unit estimates of control and the Doppler engine on their RTL before the frame-start-beat and publish changes. The control unit's netlist in `make gates` and `make gates_pair` was synthesized before the region-check change. Everything not measured is listed in Known issues.
 
 ## Release 1.0
 
