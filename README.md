@@ -100,7 +100,7 @@ Only figures that a make target measured are listed.
 | CI on a two-core machine | within 60 minutes (about 30 aimed at) | not met: 75 min 38 s and 8,990 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 53 s, test 50 min with 141 passed and the known failure skipped, elab and formal side by side 10 min, mutants 15 min with 83 killed, 8 proved and 2 waived); cores 2 to 7 held only the whole-block synthesis (one thread for the first 17 minutes, then its four-thread timing report) | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 272; not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-The figures of `make release` were measured on the RTL before the region check took its bases from the same register stage as their ends. That change alters only the refusal reasons of a frame refused while a region register is written at its frame-start beat, which no release run does, and `make release` (29 minutes) was not run again in the time left. The whole-block synthesis and `make gates_reset` ran on the RTL before that change too, and the per-unit estimates of control and the Doppler engine on their RTL before the frame-start-beat and publish changes. The control unit's netlist in `make gates` and `make gates_pair` was synthesized before the region-check change. Everything not measured is listed in Known issues.
+The figures of `make release` were measured on the RTL before the region check took its bases from the same register stage as their ends. That change alters only the refusal reasons of a frame refused while a region register is written at its frame-start beat, which no release run does, and `make release` (29 minutes) was not run again. The whole-block synthesis and `make gates_reset` ran on the RTL before that change too, and the per-unit estimates of control and the Doppler engine on their RTL before the frame-start-beat and publish changes. The control unit's netlist in `make gates` and `make gates_pair` was synthesized before the region-check change. Everything not measured is listed in Known issues.
 
 ## Release 1.0
 
