@@ -358,7 +358,7 @@
                          distance, offset));
         end
         if (release_header) begin
-          int unsigned seen = expect_grant ? 0 : 2;
+          int unsigned seen = expect_grant ? SLOT_FREE : SLOT_BACK;
           $display("figure %s: STATUS %h in the request cycle", name, beat_status);
           if (grant_status != grant_request) begin
             fail($sformatf("%s: STATUS read set up %0d cycles after the frame request, intended 0",
