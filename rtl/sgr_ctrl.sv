@@ -183,8 +183,6 @@ module sgr_ctrl
     .pready_o         (pready_o),
     .pslverr_o        (pslverr_o),
     .enable_o         (enable),
-    .commit_o         (),
-    .staging_o        (),
     .committed_o      (committed),
     .cube_base_o      (cube_base),
     .cube_size_o      (cube_size),

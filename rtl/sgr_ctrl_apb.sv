@@ -21,8 +21,6 @@ module sgr_ctrl_apb
   output logic                       pslverr_o,
   // CONFIGURATION
   output logic                       enable_o,
-  output logic                       commit_o,
-  output profile_t                   staging_o,
   output profile_t                   committed_o,
   output addr_t [1:0]                cube_base_o,
   output logic [31:0]                cube_size_o,
@@ -534,9 +532,10 @@ module sgr_ctrl_apb
   endfunction
 
   logic staging_write;
+  logic commit;
 
   assign staging_write = reg_write && (decode_q.addr[15:6] == STAGING_BLOCK);
-  assign commit_o      = written(reg_write, decode_q.addr, REG_CTRL) && pwdata_i[1];
+  assign commit        = written(reg_write, decode_q.addr, REG_CTRL) && pwdata_i[1];
 
   // STROBES TO THE STATUS BLOCKS
   assign wdata_o            = pwdata_i;
@@ -576,7 +575,7 @@ module sgr_ctrl_apb
       if (written(reg_write, decode_q.addr, REG_CTRL)) begin
         enable_q <= pwdata_i[0];
       end
-      if (commit_o) begin
+      if (commit) begin
         committed_q <= staging_q;
       end
       if (staging_write) begin
@@ -651,7 +650,6 @@ module sgr_ctrl_apb
 
   // OUTPUTS
   assign enable_o      = enable_q;
-  assign staging_o     = staging_q;
   assign committed_o   = committed_q;
   assign cube_base_o   = cube_base_q;
   assign cube_size_o   = cube_size_q;
