@@ -27,14 +27,14 @@ Verification gaps
 - The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 37 for completions per B response, 14 for their order per client).
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is tested in the control unit test only. The top-level figure of one corrected read per injected plane buffer word follows from the rules of the ECC section, which state the chirp and tile buffer figures outright.
-- For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, so no test combines an overflow abort with repair on.
+- For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, unless the test names the chirp start that overflowed (``size_change_1024``, ``overflow_next_frame``). The checker then passes the chirps closed on every port before it. No test combines an overflow abort with repair on.
 - No top-level test reaches the saturation of the dropped detection count at 65,535 (a frame needs more than 69,631 detected cells, so ``N = 1024`` with ``L`` of at least 128). Both abort reasons in one cycle are made by the ingress unit tests ``ingress_both_reasons`` and ``ingress_both_reasons_rx8``, which check the reason bits and stream flags of that abort, and at the top level by ``abort_both_reasons``. The stream flags of an abort by overflow alone are still checked only at the top level. ``abort_both_reasons`` sets both reasons only while the lagging port's frame start and the other port's overflowing chirp start are accepted in the same cycle. One cycle apart, only the first reason is set, so a change of either path's latency in ingress moves the case away from the test's timing, and the test then fails on its abort bits.
 - ``abort_then_good`` and the skew tests read ``ERR_STATUS`` once at the end of the run, so they show which bits the run set, not which frame set them. The angle snapshot fault of the error table test depends on timing: it is armed after the plane fills of plane 1 and before the angle engine reaches cell (1, 31).
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells. It runs in ``make regress`` only, so CI checks a full list at the top level with 64 entries (``list64``) and at 4,096 entries in the detection-list unit test only.
 - ``slot_wait`` runs in ``make regress`` only. CI keeps ``slot_wait_held_plane``, where frame 2 also waits for a slot freed late, but the held burst is the first of the last plane, not the last burst, so CI does not run a slot waiting on a single outstanding write-back burst.
 - Both slots publishing in the Doppler engine in one cycle has no cover point. It was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
-- ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
+- ``overflow_next_frame`` fails. With ``N = 128`` in every frame and the last port 96 cycles past the skew limit on frame A's last two chirps, port 0's frame-start beat of frame B overflows the half of A's chirp ``g - 1``. B is aborted as specified (``abort_overflow`` alone, counted once, one ``FRAME_DROPPED``, no header, no cube write) and A completes bit-true. The ingress then never closes B. ``STATUS.INGRESS_BUSY`` is still set 1,216 cycles after every port has sent the last beat of B, and frame C, started on both ports 1,219 cycles after that beat with no lag, is aborted by overflow at its chirp 0. In a probe that was not kept, with 5,000 idle cycles before C, C and a frame D after it were both aborted the same way, so the block does not recover without a reset.
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
 - ``enable_race`` makes ``ENABLE`` writes at and after a frame's request, and a slot that first reads FREE in the cycle of a frame's first frame-start beat or in the cycle after it, at the top level. A region write landing in the grant cycle after an ``ENABLE`` clear is tested in the control unit test only (``ctrl_request_race``).
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.

@@ -110,6 +110,7 @@ class Run:
         self.profiles = defaultdict(dict)  # segment: {request: Profile}
         self.alternatives = defaultdict(dict)  # segment: {request: Profile the frame must not get}
         self.aborted = defaultdict(set)
+        self.abort_chirps = defaultdict(dict)  # segment: {frame: (port, chirp) whose start overflowed}
         self.adc_sat = defaultdict(dict)  # segment: {channel: ADC_SAT}
         self.counters = {}  # segment: (DROPPED_BEATS, EXCESS_CHIRPS)
         self.repair_counts = defaultdict(dict)  # segment: {frame: (REPAIR_BURSTS, REPAIR_ZEROED)}
@@ -147,6 +148,8 @@ class Run:
                 self.adc_sat[int(values[0])][int(values[1])] = int(values[2])
             elif kind == "abort":
                 self.aborted[int(values[0])].add(int(values[1]))
+            elif kind == "abort_chirp":
+                self.abort_chirps[int(values[0])][int(values[1])] = (int(values[2]), int(values[3]))
             elif kind == "dropped":
                 self.dropped_events[int(values[0])].append(int(values[2], 16))
             elif kind == "repair":
@@ -238,7 +241,8 @@ def cube_runs(writes, cube_bases, region):
     """Split cube-writer beats into one run per frame, in frame order.
 
     A frame writes every beat of its cube exactly once, so a change of slot or a beat written a
-    second time starts the next frame. Returns a list of (slot, offsets, data, partial strobes).
+    second time starts the next frame. Returns a list of (slot, offsets, data, partial strobes,
+    strobes).
     """
     addr, data, strobe = writes
     slot = np.full(len(addr), -1, dtype=np.int64)
@@ -258,7 +262,8 @@ def cube_runs(writes, cube_bases, region):
             seen = set()
         seen.add(o)
     bounds = zip(starts, starts[1:] + [len(addr)])
-    return [(int(slot[first]), offset[first:end], data[first:end], int(np.sum(strobe[first:end] != 0xFFFFFFFF)))
+    return [(int(slot[first]), offset[first:end], data[first:end], int(np.sum(strobe[first:end] != 0xFFFFFFFF)),
+             strobe[first:end])
             for first, end in bounds]
 
 
@@ -511,6 +516,46 @@ def check_err_list_overflow(run, segment, overflowed, report):
     return bad
 
 
+def check_overflow_abort(run, segment, frame, cube_run, ring, state, report):
+    """A frame that the test saw aborted by the chirp start that overflowed.
+
+    The model walks such a frame as if it went on, so the chirps that pass the repair unit are
+    those closed on every port before that chirp start. Its samples may reach DRAM only from those
+    chirps and only in its own run. Beats with zero strobes carry nothing.
+    """
+    build = run.build
+    number = frame.number
+    port, chirp = run.abort_chirps[segment][number]
+    loops = frame.profile.loops
+    if not 0 <= chirp < loops * build.num_tx or frame.started[chirp, port] < 0:
+        report(f"segment {segment} frame {number}: chirp {chirp} never started on port {port}")
+        return 1
+    cycle = int(frame.started[chirp, port])
+    passed = frame.received_before(cycle)
+    aborted = repair_aborted(frame.re, frame.im, passed, frame.profile, state)
+    beats = carried = late = 0
+    if cube_run is not None:
+        offsets, strobes = cube_run[1], cube_run[4]
+        beats = len(offsets)
+        sample = offsets[strobes != 0] // 4
+        channel = sample % build.num_vch + 7
+        last_chirp = (sample // build.num_vch) % loops * build.num_tx + channel // build.num_rx
+        carried = len(sample)
+        late = int(np.sum(last_chirp >= passed))
+    report(f"segment {segment} frame {number}: aborted by chirp {chirp} on port {port} in cycle {cycle}, "
+           f"chirps closed on every port before it {passed}, repair runs in them {aborted.runs}, "
+           f"cube beats {beats}, with samples {carried}")
+    failures = 0
+    if late:
+        report(f"segment {segment} frame {number}: {late} cube beats carry chirps not closed before the abort")
+        failures += 1
+    if number in run.done[segment] or number in ring:
+        report(f"segment {segment} frame {number}: aborted, but "
+               f"{'reported done' if number in run.done[segment] else 'its header is in the ring'}")
+        failures += 1
+    return failures
+
+
 def check_segment(run, segment, report):
     words = run.registers[segment]
     build = run.build
@@ -535,11 +580,13 @@ def check_segment(run, segment, report):
 
     # Each granted frame owns the next run, except an aborted frame, which owns a short run or none.
     run_of = {}
+    aborted_run_of = {}
     position = 0
     for frame in granted:
         size = frame.profile.n * frame.profile.loops * build.num_vch * 4
         if frame.status == "aborted" or frame.number in run.aborted[segment]:
             if position < len(runs) and len(runs[position][1]) * 32 < size:
+                aborted_run_of[frame.number] = position
                 position += 1
             continue
         run_of[frame.number] = position if position < len(runs) else None
@@ -563,6 +610,11 @@ def check_segment(run, segment, report):
             if frame.number in ring:
                 report(f"segment {segment} frame {frame.number}: aborted, but its header is in the ring")
                 failures += 1
+            continue
+        if frame.granted and frame.number in run.abort_chirps[segment]:
+            index = aborted_run_of.get(frame.number)
+            failures += check_overflow_abort(run, segment, frame, runs[index] if index is not None else None,
+                                             ring, state, report)
             continue
         if frame.status != "complete":
             continue
@@ -617,7 +669,7 @@ def check_segment(run, segment, report):
         # range cube as written
         index = run_of[number]
         if index is not None:
-            slot, offsets, data, bad_strobes = runs[index]
+            slot, offsets, data, bad_strobes, _ = runs[index]
             image, written, outside = cube_image(offsets, data, cube_bytes)
             if written != cube_bytes or outside:
                 out(f"range_cube {written} bytes written, expected {cube_bytes}, {outside} bytes past the cube")

@@ -1486,6 +1486,7 @@ module tb_top;
       "commit_with_request": run_commit_race(0);
       "commit_after_request": run_commit_race(1);
       "size_change_1024": run_size_change();
+      "overflow_next_frame": run_overflow_next_frame();
       "enable_race": run_enable_race();
       "abort_both_reasons": run_abort_both_reasons();
       default: run_feature_scenario(scenario);

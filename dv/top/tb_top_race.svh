@@ -100,14 +100,24 @@
   // lags the others by SIZE_MARGIN cycles less than the skew limit of either frame. Every port
   // keeps its lag across the frame boundary, as one delayed stream would, and frame 1 starts so
   // that its chirp 1 meets the half of frame 0's last chirp SIZE_MARGIN cycles after the half has
-  // been read out. Frame 1 is then granted while that chirp is still being read.
+  // been read out. Frame 1 is then granted while that chirp is still being read, well inside the
+  // idle gap that the change of N needs, so frame 1 must be aborted for overflow and frame 0 must
+  // complete. Frame 2 keeps N = 256 and starts after the gap.
   localparam int unsigned SIZE_MARGIN = 96;
   localparam int unsigned SIZE_CHIRPS = NUM_TX * 32;
 
+  // The monitor numbers the chirps of each port from the moment it is armed, across frames, as
+  // the chirp buffer does.
   bit              size_monitor = 1'b0;
   int unsigned     size_chirp       [NUM_PORTS];
   longint unsigned size_chirp_start [NUM_PORTS] [int];
   longint unsigned size_chirp_last  [NUM_PORTS] [int];  // beat with TLAST
+  int unsigned     size_chirp_beats [NUM_PORTS] [int];
+
+  // An abort raises FRAME_DROPPED, so the first rise of irq_o while abort_watch is set dates it.
+  bit              abort_watch = 1'b0;
+  bit              abort_irq_level = 1'b0;
+  longint unsigned abort_irq = 0;
 
   always @(posedge clk) begin
     if (size_monitor && rst_n) begin
@@ -115,12 +125,18 @@
         if (tvalid[p] && tready[p]) begin
           if (tuser[p][TUSER_CHIRP_BIT]) begin
             size_chirp_start[p][size_chirp[p]] = cycle;
+            size_chirp_beats[p][size_chirp[p]] = 0;
             size_chirp[p]++;
           end
-          if (tlast[p]) size_chirp_last[p][size_chirp[p]-1] = cycle;
+          if (size_chirp[p] > 0) begin
+            size_chirp_beats[p][size_chirp[p]-1]++;
+            if (tlast[p]) size_chirp_last[p][size_chirp[p]-1] = cycle;
+          end
         end
       end
     end
+    if (abort_watch && rst_n && irq && !abort_irq_level && abort_irq == 0) abort_irq = cycle;
+    abort_irq_level = irq;
   end
 
   function automatic int unsigned chirp_period_for(int unsigned range_log2);
@@ -133,6 +149,47 @@
         ((NUM_RX << range_log2) / 2);
   endfunction
 
+  // Idle gap G = 2F + N + 64 that a change of N needs after a frame of 2^range_log2 points
+  function automatic int unsigned gap_after_frame(int unsigned range_log2);
+    return 2 * ((NUM_RX << range_log2) / 2) + (1 << range_log2) + 64;
+  endfunction
+
+  // The chirp start that overflowed is the last one on any port at or before the interrupt. The
+  // chirp is given within the aborted frame, whose chirp 0 is the monitor's first_chirp, and
+  // goes to the checker, which passes the chirps closed on every port before it to the model.
+  task automatic note_abort_chirp(int frame, int unsigned first_chirp, output int port,
+                                  output int chirp, output longint unsigned start);
+    port  = -1;
+    chirp = -1;
+    start = 0;
+    if (abort_irq == 0) begin
+      fail($sformatf("no interrupt while frame %0d was expected to abort", frame));
+      return;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = int'(size_chirp[p]) - 1; c >= 0; c--) begin
+        if (size_chirp_start[p][c] <= abort_irq) begin
+          if (size_chirp_start[p][c] > start) begin
+            start = size_chirp_start[p][c];
+            port  = p;
+            chirp = c - int'(first_chirp);
+          end
+          break;
+        end
+      end
+    end
+    $fwrite(events_fd, "abort_chirp %0d %0d %0d %0d\n", segment, frame, port, chirp);
+    $display("figure frame %0d aborted by its chirp %0d on port %0d, started in cycle %0d, %s", frame,
+             chirp, port, start, $sformatf("FRAME_DROPPED raised %0d cycles later", abort_irq - start));
+  endtask
+
+  task automatic check_drop_interrupts(int unsigned baseline, int unsigned expected);
+    if (dropped_interrupts != baseline + expected) begin
+      fail($sformatf("%0d FRAME_DROPPED interrupts, expected %0d", dropped_interrupts - baseline,
+                     expected));
+    end
+  endtask
+
   task automatic run_size_change();
     int unsigned period_long = chirp_period_for(10);
     int unsigned period_short = chirp_period_for(8);
@@ -140,11 +197,18 @@
     int unsigned limit = (skew_limit(10) < skew_limit(8)) ? skew_limit(10) : skew_limit(8);
     int unsigned lag = limit - SIZE_MARGIN;
     int unsigned boundary = SIZE_MARGIN;
+    int unsigned gap = gap_after_frame(10);
     int unsigned spacing;  // last chirp of frame 0 to the first of frame 1 on one port
+    int unsigned interrupts;
+    int abort_port;
+    int abort_chirp;
+    longint unsigned abort_start;
     longint unsigned closed;
     longint unsigned read_done;
     longint unsigned request;
     longint unsigned refill;
+    longint unsigned frame_end;
+    longint unsigned restart;
     if (NUM_PORTS < 2) $fatal(1, "TEST FAILED the size change needs two ports for the lag");
     // +boundary_margin widens the frame boundary alone
     void'($value$plusargs("boundary_margin=%d", boundary));
@@ -176,24 +240,43 @@
     set_timing(beat_interval, period_short);
     for (int p = 0; p < NUM_PORTS; p++) port_skew[p] = spacing - lag - period_long;
     port_skew[NUM_PORTS-1] = spacing - period_long;
+    expect_abort(1);
+    interrupts = dropped_interrupts;
+    abort_irq = 0;
+    abort_watch = 1'b1;
     send_frame(1);
+    abort_watch = 1'b0;
+    check_drop_interrupts(interrupts, 1);
+
+    // frame 2 keeps N = 256 and waits G of the larger size after frame 1's last beat
     for (int p = 0; p < NUM_PORTS; p++) port_skew[p] = 0;
-    finish(2, 1);
-    check_abort_bits(32'h0);
+    while (cycle < last_beat_cycle[1] + gap) @(negedge clk);
+    send_frame(2);
+    finish(2, 1, 1);
+    check_abort_bits(32'h1 << ERR_ABORT_OVERFLOW);
     size_monitor = 1'b0;
 
     // timing at the ports
     closed = 0;
     request = 0;
+    frame_end = 0;
+    restart = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!size_chirp_last[p].exists(SIZE_CHIRPS - 1) || !size_chirp_start[p].exists(SIZE_CHIRPS + 1))
+      if (!size_chirp_last[p].exists(SIZE_CHIRPS - 1) || !size_chirp_start[p].exists(SIZE_CHIRPS + 1) ||
+          !size_chirp_last[p].exists(2 * SIZE_CHIRPS - 1) || !size_chirp_start[p].exists(2 * SIZE_CHIRPS))
       begin
-        fail($sformatf("port %0d: chirps around the frame boundary not seen", p));
+        fail($sformatf("port %0d: chirps around the frame boundaries not seen", p));
         return;
       end
       if (size_chirp_last[p][SIZE_CHIRPS-1] > closed) closed = size_chirp_last[p][SIZE_CHIRPS-1];
       if (request == 0 || size_chirp_start[p][SIZE_CHIRPS] < request) begin
         request = size_chirp_start[p][SIZE_CHIRPS];
+      end
+      if (size_chirp_last[p][2*SIZE_CHIRPS-1] > frame_end) begin
+        frame_end = size_chirp_last[p][2*SIZE_CHIRPS-1];
+      end
+      if (restart == 0 || size_chirp_start[p][2*SIZE_CHIRPS] < restart) begin
+        restart = size_chirp_start[p][2*SIZE_CHIRPS];
       end
     end
     read_done = closed + longint'(read_long);
@@ -204,12 +287,146 @@
     $display("figure frame 0 last chirp closed in cycle %0d, read out by %0d; %s", closed, read_done,
              $sformatf("frame 1 requested in cycle %0d, its chirp 1 starts in %0d (%0d after)",
                        request, refill, longint'(refill) - longint'(read_done)));
+    $display("figure frame 1 requested %0d cycles after frame 0's last beat on every port, gap %0d",
+             request - closed, gap);
+    $display("figure frame 2 requested %0d cycles after frame 1's last beat on every port, gap %0d",
+             restart - frame_end, gap);
     if (size_chirp_start[NUM_PORTS-1][SIZE_CHIRPS] - size_chirp_start[0][SIZE_CHIRPS] != longint'(lag) ||
         size_chirp_start[NUM_PORTS-1][0] - size_chirp_start[0][0] != longint'(lag)) begin
       fail("the last port did not lag by the intended skew in both frames");
     end
     if (request >= read_done) fail("frame 1 was requested after frame 0's last chirp was read out");
     if (refill <= read_done) fail("frame 1 chirp 1 starts before frame 0's last chirp is read out");
+    if (request - closed >= longint'(gap)) fail("frame 1 does not break the idle gap");
+    if (restart - frame_end < longint'(gap)) fail("frame 2 starts inside the idle gap");
+
+    note_abort_chirp(1, SIZE_CHIRPS, abort_port, abort_chirp, abort_start);
+    if (abort_chirp < 0 || abort_chirp >= int'(SIZE_CHIRPS)) begin
+      fail($sformatf("the abort came at chirp %0d counted from frame 1, not inside frame 1", abort_chirp));
+    end
+  endtask
+
+  // OVERFLOW AT THE NEXT FRAME
+  // Frames A and B have the same N and follow one another on every port. The last port lags
+  // NEXT_MARGIN cycles inside the skew limit until A's chirp g-2 (g is A's last chirp), whose
+  // period it stretches by twice that, so A's last two chirps and B lag NEXT_MARGIN cycles past
+  // the limit. B's chirp 0 on port 0, chirp g+1 across frames, then finds the half of A's chirp
+  // g-1 not yet read out, which must abort B while A completes. A and B go out as one command of
+  // twice the chirps, with the frame-start bit on B's chirp 0. Frame C starts after the idle gap.
+  localparam int unsigned NEXT_MARGIN = 96;
+
+  task automatic run_overflow_next_frame();
+    int unsigned range_log2 = committed[0][3:0];
+    int unsigned chirps = NUM_TX << committed[0][7:4];
+    int unsigned read_time = (NUM_RX << range_log2) / 2;
+    int unsigned limit = 2 * chirp_period - (beat_interval << range_log2) - read_time;
+    int unsigned lag = limit - NEXT_MARGIN;
+    int unsigned stretch = 2 * NEXT_MARGIN;
+    int unsigned gap = gap_after_frame(range_log2);
+    int unsigned last = NUM_PORTS - 1;
+    int unsigned interrupts;
+    int unsigned lag_errors;
+    int unsigned intended;
+    int abort_port;
+    int abort_chirp;
+    logic [31:0] status;
+    longint unsigned abort_start;
+    longint unsigned next_start;
+    longint unsigned read_done;
+    longint unsigned frame_end;
+    longint unsigned restart;
+    if (NUM_PORTS < 2) $fatal(1, "TEST FAILED the overflow needs a lagging port");
+
+    size_monitor = 1'b1;
+    port_skew[last] = lag;
+    for (int p = 0; p < NUM_PORTS; p++) fault_restart[p][g_xcvr[0].u_xcvr.fault_key(0, chirps)] = 1'b1;
+    expect_abort(1);
+    wait (!handler_busy && !irq);
+    interrupts = dropped_interrupts;
+    fork
+      send_frame(0, 2 * chirps);
+      begin
+        wait (size_chirp[0] == chirps);
+        abort_irq = 0;
+        abort_watch = 1'b1;
+        wait (size_chirp[0] == chirps + 1);
+        note_request();
+      end
+      begin
+        // The transceiver model reads its chirp period after each chirp's beats, so the stretch
+        // is written into the model for one chirp instead of through the frame command.
+        wait (size_chirp[last] == chirps - 2);
+        g_xcvr[NUM_PORTS-1].u_xcvr.chirp_period = chirp_period + stretch;
+        wait (size_chirp[last] == chirps - 1);
+        g_xcvr[NUM_PORTS-1].u_xcvr.chirp_period = chirp_period;
+      end
+    join
+    abort_watch = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_skew[p] = 0;
+      fault_restart[p].delete();
+    end
+
+    // lag and boundary at the ports
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!size_chirp_start[p].exists(2 * chirps - 1) || !size_chirp_last[p].exists(2 * chirps - 1)) begin
+        fail($sformatf("port %0d: chirps of frames A and B not seen", p));
+        return;
+      end
+    end
+    lag_errors = 0;
+    for (int c = 0; c <= int'(chirps); c++) begin
+      intended = (c < int'(chirps) - 2) ? lag : lag + stretch;
+      if (size_chirp_start[last][c] - size_chirp_start[0][c] != longint'(intended)) lag_errors++;
+    end
+    next_start = size_chirp_start[0][chirps];
+    read_done = size_chirp_last[last][chirps-2] + longint'(read_time);
+    $display("figure lag %0d cycles on A's chirps 0 to %0d, %0d on chirps %0d and %0d and on B, %s",
+             size_chirp_start[last][0] - size_chirp_start[0][0], chirps - 3,
+             size_chirp_start[last][chirps-2] - size_chirp_start[0][chirps-2], chirps - 2, chirps - 1,
+             $sformatf("skew limit %0d", limit));
+    $display("figure port %0d closed A's chirp %0d in cycle %0d, read out by %0d; %s", last,
+             chirps - 2, size_chirp_last[last][chirps-2], read_done,
+             $sformatf("B's chirp 0 starts on port 0 in cycle %0d, %0d cycles before", next_start,
+                       read_done - next_start));
+    $display("figure port %0d sent A's chirps %0d and %0d with %0d and %0d beats, %s", last,
+             chirps - 2, chirps - 1, size_chirp_beats[last][chirps-2], size_chirp_beats[last][chirps-1],
+             $sformatf("TLAST in cycles %0d and %0d, and B's frame start in cycle %0d",
+                       size_chirp_last[last][chirps-2], size_chirp_last[last][chirps-1],
+                       size_chirp_start[last][chirps]));
+    if (lag_errors != 0) fail($sformatf("%0d chirps with a lag other than the intended one", lag_errors));
+    if (next_start >= read_done) fail("B's chirp 0 starts after A's chirp g-1 is read out");
+    for (int c = int'(chirps) - 2; c < int'(chirps); c++) begin
+      if (size_chirp_beats[last][c] != (1 << range_log2) ||
+          size_chirp_last[last][c] != size_chirp_start[last][c] + (beat_interval << range_log2) -
+          beat_interval) begin
+        fail($sformatf("port %0d did not deliver A's chirp %0d whole", last, c));
+      end
+    end
+    note_abort_chirp(1, chirps, abort_port, abort_chirp, abort_start);
+    if (abort_port != 0 || abort_chirp != 0) begin
+      fail($sformatf("B aborted at its chirp %0d on port %0d, expected its chirp 0 on port 0",
+                     abort_chirp, abort_port));
+    end
+    check_drop_interrupts(interrupts, 1);
+
+    // Every port has finished A and B, so the ingress has no open frame.
+    while (cycle < last_beat_cycle[0] + gap) @(negedge clk);
+    reg_read(REG_STATUS, status);
+    if (status[6]) fail($sformatf("STATUS %h after B's last beat, INGRESS_BUSY still set", status));
+    send_frame(2);
+    frame_end = 0;
+    restart = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (size_chirp_last[p][2*chirps-1] > frame_end) frame_end = size_chirp_last[p][2*chirps-1];
+      if (restart == 0 || size_chirp_start[p][2*chirps] < restart) restart = size_chirp_start[p][2*chirps];
+    end
+    $display("figure frame C requested %0d cycles after B's last beat on every port, gap %0d",
+             restart - frame_end, gap);
+    if (restart - frame_end < longint'(gap)) fail("frame C starts inside the idle gap");
+    finish(2, 1, 1);
+    check_abort_bits(32'h1 << ERR_ABORT_OVERFLOW);
+    size_monitor = 1'b0;
   endtask
 
   // ENABLE AND SLOT RELEASE AGAINST FRAME REQUEST

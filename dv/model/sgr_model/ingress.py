@@ -3,7 +3,8 @@
 A recording is a list of Beat in arrival order. Beats of one cycle are taken
 in port order. The chirp buffer overflow abort depends on timing and is not
 modelled. A test that provokes it names the aborted frame requests in
-overflow_aborts.
+overflow_aborts, or names the chirp start that overflowed, from whose cycle
+received_before() gives the chirps that passed.
 
 A chirp of an aborted frame reaches the repair unit when every port closed it
 before the abort. A chirp still open on any port at the abort is discarded.
@@ -140,6 +141,8 @@ class IngressFrame:
     joined: set = field(default_factory=set)
     finished: set = field(default_factory=set)
     closed: np.ndarray = None  # (chirp, port), the port has closed the chirp
+    started: np.ndarray = None  # (chirp, port), cycle of the chirp start, -1 before it
+    closed_at: np.ndarray = None  # (chirp, port), cycle of the close, -1 before it
 
     def received(self):
         """Number of leading chirps closed on every port."""
@@ -147,6 +150,14 @@ class IngressFrame:
             return 0
         missing = np.flatnonzero(~np.all(self.closed, axis=1))
         return int(missing[0]) if len(missing) else len(self.closed)
+
+    def received_before(self, cycle):
+        """Number of leading chirps closed on every port before the given cycle."""
+        if self.closed_at is None:
+            return 0
+        done = np.all((self.closed_at >= 0) & (self.closed_at < cycle), axis=1)
+        missing = np.flatnonzero(~done)
+        return int(missing[0]) if len(missing) else len(done)
 
 
 @dataclass
@@ -200,11 +211,12 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
     def active(index):
         return index is not None and frames[index].granted and frames[index].status in ("open", "complete")
 
-    def close_chirp(p, short):
+    def close_chirp(p, short, cycle):
         port = ports[p]
         frame = frames[port.frame]
         port.open = False
         frame.closed[port.chirp - 1, p] = True
+        frame.closed_at[port.chirp - 1, p] = cycle
         if short:
             frame.short_chirps.add(port.chirp - 1)
             frame.errors |= error_mask("chirp_short")
@@ -223,6 +235,8 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
             frame.im = np.zeros_like(frame.re)
             frame.adc_sat = np.zeros(build.num_rx, dtype=np.int64)
             frame.closed = np.zeros((chirps, build.num_ports), dtype=bool)
+            frame.started = np.full((chirps, build.num_ports), -1, dtype=np.int64)
+            frame.closed_at = np.full((chirps, build.num_ports), -1, dtype=np.int64)
         else:
             frame.status = "refused"
             result.frames_refused += 1
@@ -269,7 +283,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         if live and port.open:
             timeout = frames[port.frame].profile.chirp_timeout
             if timeout and cycle - port.last_cycle > timeout:
-                close_chirp(p, True)
+                close_chirp(p, True, port.last_cycle + timeout + 1)
 
         if user & TUSER_FRAME:
             frame_start(p)
@@ -283,7 +297,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         if user & (TUSER_CHIRP | TUSER_FRAME):
             chirps = frame.profile.loops * build.num_tx
             if port.open:
-                close_chirp(p, True)
+                close_chirp(p, True, cycle)
             if port.chirp == chirps:
                 port.excess = True
                 frame.excess_chirps += 1
@@ -294,6 +308,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
             port.open = True
             port.beat = 0
             port.chirp += 1
+            frame.started[port.chirp - 1, p] = cycle
             if (user >> 2) & 0xF != (port.chirp - 1) % build.num_tx:
                 frame.slot_error_chirps.add(port.chirp - 1)
                 frame.errors |= error_mask("slot_error")
@@ -313,14 +328,14 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         port.beat += 1
         port.last_cycle = cycle
         if port.beat == frame.profile.n:
-            close_chirp(p, False)
+            close_chirp(p, False, cycle)
         elif last:
-            close_chirp(p, True)
+            close_chirp(p, True, cycle)
 
     # chirps left open at the end of the recording time out
     for p, port in enumerate(ports):
         if active(port.frame) and port.open and frames[port.frame].profile.chirp_timeout:
-            close_chirp(p, True)
+            close_chirp(p, True, port.last_cycle + frames[port.frame].profile.chirp_timeout + 1)
 
     for index in overflow_aborts:
         if frames[index].granted and frames[index].status in ("open", "complete"):
