@@ -35,6 +35,7 @@ Verification gaps
 - Both slots publishing in the Doppler engine in one cycle has no cover point. It was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
 - ``size_change_1024`` fails: after a frame of ``N = 1024``, the ``N = 256`` frame is aborted by a chirp-buffer overflow at its chirp 2, with the chirp timing and port lag 96 cycles inside the skew limit. The range FFT takes a new size only once its stages are empty, so the first chirp of the new size is read about 1,058 cycles late and its half released that much later. Both frames pass bit-true once the frame boundary is widened by 1,000 cycles. The specification has no rule for the stream timing across a change of ``N``, and the rule proposed for it was shown by review to leave a short last chirp and the new frame's chirp 0 uncovered (see the design review).
+- ``size_change_gap`` and ``size_change_gap_rx4`` fail in their first frame, before any change of ``N``, on the limits of the draft chirp-buffer rules (``T >= F`` and a skew of at most ``2T - A - F`` with ``A = N * beat_interval``). In the default build frame 0 (``N = 128``, ``T = F = 1,024``, beat every 4 cycles, last port lagging 512 cycles, the limit) is aborted with ``abort_overflow`` at its chirp 2: the other ports start it in cycle 3,305 and ``irq`` rises in cycle 3,311, with ``ERR_STATUS`` 0x00200000 and ``FRAMES_ABORTED`` 1. In the ``rx4`` build frame 0 (``N = 1024``, ``T = F = A = 2,048``, one port) is aborted at its chirp 2 in cycle 7,087. Probes place two causes. At ``T = F`` the read falls one cycle further behind with every chirp: with the last port ``d`` cycles inside the limit the overflow moves to chirp ``2 + d``. At exactly the skew limit the frame overflows at chirp 2 with any ``T`` from ``F + 1`` to ``F + 8``, and streams one cycle inside it. In the ``rx4`` build ``T = F + 1`` overflows and ``T = F + 2`` streams. With ``T = F + 1`` and the last port one cycle inside the limit, the default chain 128, 1024, 256, 1024, 512 passed with every gap exactly ``G`` and every frame bit-true, and the ``rx4`` change from 1024 to 256 passed at ``T = F + 2`` and exactly ``G``, so the gap ``G`` held in every case measured. Either the RTL must read a chirp in ``F`` cycles and meet the limit to the cycle, or the specification must state the limits that the RTL meets.
 - The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
 - ``enable_race`` makes ``ENABLE`` writes at and after a frame's request, and a slot that first reads FREE in the cycle of a frame's first frame-start beat or in the cycle after it, at the top level. A region write landing in the grant cycle after an ``ENABLE`` clear is tested in the control unit test only (``ctrl_request_race``).
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.

@@ -24,6 +24,7 @@ module sgr_xcvr_model
   int unsigned beat_interval = 1;  // cycles from one beat to the next
   int unsigned chirp_period = 0;  // cycles from one chirp start to the next, 0 for back to back
   int unsigned skew = 0;  // extra cycles before this port starts a frame
+  bit tail_idle = 1'b1;  // idle to the end of the last chirp's period before the frame ends
 
   // FAULTS
   int unsigned drop_tail[int];  // beats left off the end of the chirp, TLAST with them
@@ -144,7 +145,7 @@ module sgr_xcvr_model
           elapsed += beat_interval - 1;
         end
       end
-      if (chirp_period > elapsed) idle(chirp_period - elapsed);
+      if (chirp_period > elapsed && (tail_idle || c + 1 < total)) idle(chirp_period - elapsed);
       else idle(0);
     end
     busy = 1'b0;

@@ -1424,6 +1424,7 @@ module tb_top;
 `include "dv/top/tb_top_profile.svh"
 `include "dv/top/tb_top_reset.svh"
 `include "dv/top/tb_top_race.svh"
+`include "dv/top/tb_top_size.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1488,6 +1489,7 @@ module tb_top;
       "size_change_1024": run_size_change();
       "enable_race": run_enable_race();
       "abort_both_reasons": run_abort_both_reasons();
+      "size_gap": run_size_gap();
       default: run_feature_scenario(scenario);
     endcase
 
