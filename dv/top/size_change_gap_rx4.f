@@ -1,6 +1,6 @@
 // build: rx4
 // plusargs: +out=$BUILD +scenario=size_gap +scene=$ROOT/dv/tests/cases/near_targets.scene
-// plusargs: +gap_sizes=1024,256 +gap_periods=2048,512
+// plusargs: +gap_sizes=1024,256 +gap_periods=2056,520
 // post: python3 $ROOT/dv/top/check_e2e.py $BUILD
 --top-module tb_top
 dv/common/sgr_tb_pkg.sv

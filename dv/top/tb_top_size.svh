@@ -2,7 +2,7 @@
   // A chain of frames of L = 32 whose N changes from one frame to the next. Each new frame's first
   // frame-start beat comes exactly G = 2 * F_old + N_old + 64 cycles after the old frame's last
   // beat on every port, with F = N * NUM_RX / 2. Every port sends chirps at the frame's period T,
-  // and the last port lags the others by the skew limit 2T - A - F of the frame, with
+  // and the last port lags the others by the skew limit 2T - A - F - 16 of the frame, with
   // A = N * beat_interval. +gap_sizes lists the N of each frame and +gap_periods the T of each, as
   // decimal numbers separated by commas. Each frame takes its range window from a table bank of its
   // own size: a bank that already holds the size, or else the bank that the frame before does not
@@ -85,9 +85,9 @@
     return 2 * gap_read_time(range_log2) + (1 << range_log2) + 64;
   endfunction
 
-  // 2T - A - F, with A = N * beat_interval
+  // 2T - A - F - 16, with A = N * beat_interval and 16 cycles of read pipeline
   function automatic int unsigned gap_skew_limit(int unsigned range_log2, int unsigned period);
-    return 2 * period - (beat_interval << range_log2) - gap_read_time(range_log2);
+    return 2 * period - (beat_interval << range_log2) - gap_read_time(range_log2) - 16;
   endfunction
 
   // The profile of one frame: its N, L = 32, range_scale on the first n_log2 - 3 stages and every
