@@ -1424,6 +1424,7 @@ module tb_top;
 `include "dv/top/tb_top_profile.svh"
 `include "dv/top/tb_top_reset.svh"
 `include "dv/top/tb_top_race.svh"
+`include "dv/top/tb_top_size.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1489,6 +1490,7 @@ module tb_top;
       "overflow_next_frame": run_overflow_next_frame();
       "enable_race": run_enable_race();
       "abort_both_reasons": run_abort_both_reasons();
+      "size_gap": run_size_gap();
       default: run_feature_scenario(scenario);
     endcase
 
