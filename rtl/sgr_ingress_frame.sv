@@ -70,6 +70,7 @@ module sgr_ingress_frame
 
   logic request_active;
   logic answer_active;
+  logic [1:0] abort_now;  // slots aborted in this cycle
 
   assign request_active = |request_i;
   assign answer_active  = |answer_i;
@@ -123,13 +124,17 @@ module sgr_ingress_frame
       latest_slot_q <= 1'b0;
       latest_half_q <= 1'b0;
     end else if (answer_active) begin
-      latest_granted_q <= grant_q;
+      latest_granted_q <= grant_q && !abort_now[grant_slot_q];
       latest_slot_q <= grant_slot_q;
       latest_half_q <= request_half;
+    end else if (abort_now[latest_slot_q]) begin
+      latest_granted_q <= 1'b0;
     end
   end
 
-  // A port that asked takes this cycle's answer, the others the latest one
+  // A port that asked takes this cycle's answer, the others the latest one.
+  // A port that joins the latest frame after its abort waits for its own next
+  // frame start, as it does for a refused frame.
   assign enter_granted_o = (answer_i & {NUM_PORTS{grant_q}}) |
       (~answer_i & {NUM_PORTS{latest_granted_q}});
   assign enter_slot_o = (answer_i & {NUM_PORTS{grant_slot_q}}) |
@@ -180,7 +185,6 @@ module sgr_ingress_frame
   // ABORTS
   // Frame-start aborts are kept apart because they free banks for the
   // overflow check of the same cycle.
-  logic [1:0] abort_now;
   logic [1:0] start_abort_now;
   logic [1:0] overflow_now;
 

@@ -176,7 +176,7 @@ module sgr_ingress_port
     // Enter a new frame
     if (beat_valid_i && beat_frame_i) begin
       enter_o = 1'b1;
-      state_d = enter_granted_i ? PortActive : PortWait;
+      state_d = (enter_granted_i && !abort_i[enter_slot_i]) ? PortActive : PortWait;
       slot_d = enter_slot_i;
       half_d = enter_half_i;
       open_d = 1'b0;

@@ -68,8 +68,9 @@ module sgr_ingress_read
     end
   end
 
-  assign rd_start = !rd_active_q && complete_i[rd_candidate] && !reading_q[rd_candidate] &&
-      !abort_release_i[rd_candidate];
+  // The next chirp may start in the cycle of the last read, so reads keep pace with T = F
+  assign rd_start = (!rd_active_q || (rd_issue && rd_issue_last)) && complete_i[rd_candidate] &&
+      !reading_q[rd_candidate] && !abort_release_i[rd_candidate];
   assign rd_last_index = RANGE_W'((32'd1 << tag_desc_i[rd_half_q].n_log2) - 1);
   assign rd_issue = rd_active_q && read_ready_i;
   assign rd_issue_last = rd_pair_q == PAIR_W'(NUM_PAIRS - 1) && rd_index_q == rd_last_index;
