@@ -75,7 +75,7 @@ Units talk through valid and ready. Only ingress cannot be throttled. Every stre
 Front end
 ---------
 
-Ingress registers every port, checks chirp and frame markers against the profile and writes each port's beats into its own bank of the current chirp-buffer half. A chirp is handed on when every port has closed it. The buffer is then read one channel pair at a time, at one sample index per cycle. With both halves busy, a new chirp start is an overflow and aborts the frame. We keep a valid count per half, so the zero fill of a short chirp comes from logic and never from stale RAM.
+Ingress registers every port, checks chirp and frame markers against the profile and writes each port's beats into its own bank of the current chirp-buffer half. A chirp is handed on when every port has closed it. The buffer is then read one channel pair at a time, at one sample index per cycle. With both halves busy, a new chirp start is an overflow and aborts the frame that the chirp belongs to, so at a frame boundary with a lagging port the other open frame completes. We keep a valid count per half, so the zero fill of a short chirp comes from logic and never from stale RAM.
 
 Repair and window removes the chirp mean, which ingress summed while the chirp arrived, repairs interference bursts and multiplies by the range window. It works on both channels of a pair at one sample index per cycle and never holds back ingress except on backpressure from the range FFT.
 
@@ -85,7 +85,7 @@ The leading taper needs to know, for every sample, whether one of the next ``K``
 
 The repair gain multiply comes ahead of the window multiply. The run and zeroed-sample counts are added as samples are decided, restarted with each new frame, and handed to control when the frame's last sample leaves the unit.
 
-The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-feedback stages with a trailing radix-2 stage for odd powers of two. Stages that the current size does not need are bypassed. A lane takes a new size only once its stages are empty, because the delay lines still hold the second half of the last transform of the old size. Fill samples push it out in about ``N`` cycles of the old size, during which the repair unit and the chirp-buffer read wait. The output leaves in bit-reversed order with its natural bin index, and the cube writer writes it straight into the tile buffer at natural order, so no reorder memory is needed.
+The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-feedback stages with a trailing radix-2 stage for odd powers of two. Stages that the current size does not need are bypassed. A lane takes a new size only once its stages are empty, because the delay lines still hold the second half of the last transform of the old size. Between transforms the lane feeds fill samples on its own, so the last transform drains in about ``N + 34`` cycles of the old size whether or not another chirp is waiting. A chirp of a new size waits only for what is left of that drain, and the chirp-buffer read waits with it. We do not hide the drain in hardware. The specification instead asks for an idle gap at a change of ``N`` that covers two chirp reads and the drain, so a frame of a new size starts as if after reset. The output leaves in bit-reversed order with its natural bin index, and the cube writer writes it straight into the tile buffer at natural order, so no reorder memory is needed.
 
 A tile is ``64 / NUM_RX`` consecutive chirps, which is 256 bytes, one 8-beat burst, per range bin. While one tile fills, the other drains as ``N`` bursts. The frame is complete when its last burst's B response returns, and only then does the slot move to the back end.
 

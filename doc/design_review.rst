@@ -302,9 +302,14 @@ The packed write stage and the move of the control tables' larger banks onto one
      - The notes say that table banks go to macros whatever the fill, that unused bits are summed over a row's instances, and where the four extra macros come from.
      - ``make macros`` counts 272.
 
-The top-level test of a range-size change found that a frame of ``N = 256`` after one of ``N = 1024`` is aborted by a chirp-buffer overflow while its ports stay inside the skew limit. The cause is in the range FFT, which takes a new size only once its stages are empty, so the read of the first chirp of the new size waits about ``N0`` cycles (1,058 cycles measured at ``N0 = 1024``) and its half is released that much later. A rule was proposed for the specification: the new frame's chirp 1 no earlier than ``F0`` and its chirp 2 no earlier than ``F0 + D + F1`` cycles after the old frame's last chirp is complete, with ``D = N0 + 64``. A reviewer who saw only the requirements and the proposed text worked cases through it and showed that it still lets a conforming stream overflow, so the rule was not taken into the specification and the test stays a known failure.
+Range size change between frames
+--------------------------------
 
-.. list-table::
+The top-level test ``size_change_1024`` found that a frame of ``N = 256`` after one of ``N = 1024`` is aborted by a chirp-buffer overflow while its ports stay inside the skew limit. The range FFT takes a new size only once its lanes are empty, so the first chirp of the new size is read about ``N_old + 34`` cycles late (1,058 cycles at ``N_old = 1024``) and its half is released that much later. A first rule proposed for the specification bounded the new frame's chirps 1 and 2 after the old frame's last chirp. A reviewer who saw only the requirements and the proposed text showed that it still let a conforming stream overflow, so it was not taken. The first table keeps those findings with what answers each now.
+
+We then decided the matter in the specification and not in the FFT. A stream must keep ``T >= F`` and the skew limit across frame boundaries, a chirp start that finds its half unreleased aborts the frame that the chirp belongs to, and a change of ``N`` needs an idle gap of ``G = 2 * F_old + N_old + 64`` cycles after the previous frame's last chirp has closed on every port. ``size_change_1024`` keeps its stimulus, which breaks the gap, and now checks the outcome that the specification gives it.
+
+.. list-table:: Findings on the first proposed rule
    :header-rows: 1
    :widths: 30 8 30 32
 
@@ -314,25 +319,66 @@ The top-level test of a range-size change found that a frame of ``N = 256`` afte
      - test or run
    * - A short last chirp in the old frame (``NUM_RX = 16``, 512 to 256, every port closing chirp ``g`` on beat 31) moves the completion point earlier but not the read of that chirp, so a new chirp 1 placed by the rule lands 1,210 cycles before its half is released.
      - medium
-     - None yet. The reviewer proposes anchoring the rule to the old frame's chirp grid (chirp 0 no earlier than ``S + T0``, chirp 1 than ``S + 2 T0``, chirp 2 than ``S + 2 T0 + D + F1``, with ``S`` the first beat of the old last chirp on the earliest port).
-     - None.
-   * - Nothing bounds the new frame's chirp 0. A port that has finished the old frame may start the next one while a lagging port still fills the old frame's last chirp, and the new chirp 0 overflows the half of the old chirp ``g - 1`` (``NUM_RX = 16``, 128 to 1024, port 3 lagging 1,500 cycles). This holds without a size change too, and the specification does not say which of the two open frames an overflow aborts.
+     - The gap ``G`` counts from the close of the last chirp and covers two full reads of the old size whatever the chirps' length.
+     - ``dv/top/size_change_gap.f`` at exactly ``G`` with full chirps. A short last chirp at a size change has no test.
+   * - Nothing bounds the new frame's chirp 0. A port that has finished the old frame may start the next one while a lagging port still fills the old frame's last chirp, and the new chirp 0 overflows the half of the old chirp ``g - 1`` (``NUM_RX = 16``, 128 to 1024, port 3 lagging 1,500 cycles). The specification did not say which of the two open frames an overflow aborts.
      - medium
-     - None yet.
-     - None.
+     - The skew limit holds across frame boundaries, and an overflow aborts the frame that the overflowing chirp belongs to, so the old frame completes.
+     - ``dv/top/overflow_next_frame.f``: the new frame's chirp 0 overflows with the last port past the limit at the boundary, the new frame is aborted and the old one completes bit-true.
    * - After two size changes in a row at one beat per cycle the backlog of the first change never drains, and the second change's chirp 1 lands 2,048 cycles early.
      - low
-     - None yet. Transceivers at 40 Msps drain the backlog, because ``A = 9 N`` exceeds ``F``.
-     - None.
+     - The gap lets the lanes drain before the new frame starts, so no backlog carries into the next frame.
+     - ``dv/top/size_change_gap.f`` (1024 to 256 to 1024 at exactly ``G``).
    * - Chirp 3 and later can overflow where ``T < F``, which the skew limit does not exclude (``NUM_RX = 16``, one beat per cycle, 128 to 512, ``T1 = 2,400``).
      - low
-     - None yet. The specification should state ``T >= F`` beside the skew limit.
-     - None.
-   * - The architecture notes say that the read waits while fill samples push the old transform out, and the proposed rule assumes the fill starts when the old frame's last read ends. The two readings differ by up to 960 cycles at 1024 to 128.
+     - The specification states ``T >= F``.
+     - ``dv/top/size_change_gap.f`` runs every frame at ``T = F`` but the one stretched for its slot.
+   * - The architecture notes said that the read waits while fill samples push the old transform out, and the proposed rule assumed that the fill starts when the old frame's last read ends. The two readings differ by up to 960 cycles at 1024 to 128.
      - medium
-     - None yet. The notes must say when the lanes are flushed.
-     - None.
-   * - The first N0 = 1024 was the only size measured. ``D = N0 + 64`` for smaller ``N0`` rests on reading the RTL.
+     - The notes now say that a lane feeds fill samples on its own between transforms, so the drain starts at the old size's last read whether or not a new chirp waits.
+     - ``dv/top/size_change_gap.f`` (1024 to 256 and 1024 to 512 at exactly ``G``).
+   * - The first ``N_old = 1024`` was the only size measured. ``N_old + 64`` for smaller sizes rested on reading the RTL.
      - low
-     - None yet.
-     - ``dv/top/size_change_1024.f`` for ``N0 = 1024``, failing as listed.
+     - ``G`` is tested from every size of the default build.
+     - ``dv/top/size_change_gap.f`` (from 128, 256 and 1024), ``dv/top/size_change_gap_rx4.f`` (from 1024 at ``NUM_RX = 4``).
+
+A second reviewer, who saw only the requirements and the specification with the gap rule, worked a short last chirp, a lagging port at the skew limit within a frame and across a boundary, two changes in a row, ``T = F``, ``N`` of 128 and 1024 in both directions, ``NUM_RX`` of 4 and 16, an overflow of the next frame's chirp 0 at an unchanged ``N``, and a frame start inside the gap. Every figure of the draft was recomputed and found right. The cases below are the faults shown. The top-level tests of the gap then found two more, in the last two rows.
+
+.. list-table:: Findings on the gap rule
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - The draft counted the gap and ``A`` from a chirp's last beat, but a chirp without ``tlast`` closes only at the chirp timeout or at the port's next chirp start. From 1024 to 512 with every port sending 600 beats of the last chirp and no ``tlast``, the new frame's chirp 1 meets the old chirp's half while it is still read, and the new frame is aborted although it kept the gap.
+     - high
+     - ``G`` and ``A`` count from a chirp's close. A chirp that closes late moves the start of the gap.
+     - None at the top level. The ingress unit tests cover the closing of a chirp by timeout and by the next chirp start.
+   * - The draft did not say what a lagging port does at its frame start for a new frame that was aborted by overflow before the port entered it. Read literally, it would ask for a new frame, and a frame the block treats as granted would hold chirp-buffer banks with partial chirps and abort the next good frame.
+     - medium
+     - Such a port discards its beats until its next frame start, as for a refused frame. In the RTL, a frame that is aborted is no longer granted to a port that joins it later, also in the cycle of the abort. The specification also says which port's chirp numbering a new frame continues.
+     - ``dv/top/overflow_next_frame.f``: the lagging port joins the aborted frame, and the next frame after a clean gap is bit-true.
+   * - The outcome of a stream exactly at the skew limit depended on pipeline latencies that the draft did not state.
+     - medium
+     - The specification gives the exact rule, that every chirp starts at least 16 cycles after the read of the chirp two before it has ended, and the skew limit becomes ``2T - A - F - 16``. A stream that starts a chirp before that read has ended always overflows.
+     - ``dv/top/size_change_gap.f`` and ``dv/top/size_change_gap_rx4.f`` run every frame at the skew limit.
+   * - ``2T`` is ambiguous at a frame boundary, where the period changes. A port that starts the next frame's chirps 17,200 and then 7,200 cycles apart allows a lag of 29,792 by the period of the first, while the new frame overflows at a lag of 20,000.
+     - low
+     - The exact rule is stated with the actual chirp starts, and the period limits only for a fixed period.
+     - ``dv/top/overflow_next_frame.f`` crosses the boundary past the limit.
+   * - It was not clear which frame counts as the previous one for ``G`` when a refused frame comes between.
+     - low
+     - ``G`` counts from the last granted frame, because a refused frame writes no chirp.
+     - None.
+   * - At ``T = F`` the read fell one cycle further behind with every chirp, because a new read started only the cycle after the last read of the chirp before, and a frame at the skew limit overflowed at chirp 2.
+     - high
+     - The next read may start in the cycle of the last read of the chirp before, so reads keep pace at ``T = F``.
+     - ``dv/top/size_change_gap.f`` (every frame at ``T = F`` but one).
+   * - At exactly ``2T - A - F`` a frame overflowed at chirp 2, one cycle too wide.
+     - medium
+     - The skew limit keeps 16 cycles for the pipeline.
+     - ``dv/top/size_change_gap.f`` at the limit, ``dv/top/skew_outside.f`` 96 cycles past ``2T - A - F``.
+
+The reviewer also noted that a frame that starts inside the gap without meeting an unreleased half completes with no report, and that the rule assumes the memory port keeps up with cube writes. The specification says both.

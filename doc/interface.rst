@@ -131,9 +131,33 @@ A few boundary cases follow from these rules:
 
 The first frame-start beat on any port, while no frame is open, asks the frame sequencer for a frame. The request is answered in the same cycle with a slot and a frame number, or refused (see frame sequencing). A refused frame is dropped: every beat of it on every port is discarded until the next frame start. A frame-start beat on a port that has started but not finished the current frame aborts the open frame and then asks for a new one. A frame-start beat on a port that has finished the current frame, while other ports are still in it, starts that port's part of the next frame. A port still inside frame F that sees its frame start after another port has already started frame G aborts F and joins G, with no further request. For a refused frame, each port's first frame start joins the refused frame and a second one makes a new request.
 
-The chirp buffer holds two chirps, one half each, with one bank per port. Chirp ``c`` is written to half ``c mod 2`` (counted across frames). A half is released when the repair unit has read the whole chirp out of it. A chirp start into a half that has not been released is an overflow: the open frame is aborted. The tolerated skew between ports is therefore ``2T - A - F`` cycles, with ``T`` the chirp period, ``A`` the ``N`` cycles of sampling and ``F = N * NUM_RX / 2`` the read time. At the full profile (``N = 512``, 20 us chirps at 360 MHz) that is 14,400 - 512 - 4,096 cycles when ports deliver one beat per cycle. Transceivers at 40 Msps deliver a beat every 9 cycles, so ``A`` is 4,608 and the skew limit 5,696 cycles.
-
 A sample whose I or Q (or both) is full scale (-32768 or 32767) counts one ADC saturation for its channel. Only samples stored into a chirp count, including those of a chirp later zeroed for a slot error. The counts of the last received frame are readable in ``ADC_SAT[x]``, saturating at 0xFFFF. Their exact total, saturating at ``2^32 - 1``, goes into the frame header, and a total above zero sets ``adc_saturation``.
+
+Chirp buffer
+~~~~~~~~~~~~
+
+The chirp buffer holds two chirps, one half each, with one bank per port. Chirps are numbered across frames, and chirp ``c`` is written to half ``c mod 2``. A new frame continues the numbering of the port that requested it (the lowest-numbered port when several ask in the same cycle), and every port of the frame follows it. A port's chirp start takes its bank of the half, and the chirp is complete when it has closed on every port. The repair unit reads a chirp once it is complete and the read of the chirp before it has ended. A read takes ``F = N * NUM_RX / 2`` cycles while the range path behind it keeps up. A half is released as a whole when its read has ended.
+
+A chirp start into a half that has not been released is an overflow. It aborts the frame that the chirp belongs to, which for a frame-start beat is the new frame. When two frames are open, because some ports have started the next frame while others still finish the previous one, the other frame goes on and completes. A port that reaches its frame start for a frame that was aborted before the port entered it discards its beats until its next frame start, which makes a new request, as for a refused frame.
+
+For every chirp ``c``, let ``S(c)`` be its earliest chirp start on any port and ``C(c)`` the cycle in which it closes on the last port. The read of chirp ``c`` ends at ``E(c) = max(C(c), E(c-1)) + F``. A stream never overflows when every chirp start comes at least 16 cycles after the read of the chirp two before it has ended, ``S(c+2) >= E(c) + 16``. The 16 cycles cover the pipeline from a close to its read and from the read's end to the release. A stream whose ``S(c+2)`` comes before ``E(c)`` always overflows. In between, either outcome can happen. The rule holds across frame boundaries with ``N`` unchanged, so the next frame needs no other gap.
+
+For a stream with a fixed chirp period this gives two limits. ``T`` is the time from one chirp start to the next on one port, ``A`` the time from a chirp's start to its close on one port (``N`` beat intervals for a chirp that closes on its ``N``-th beat), and the skew how far the latest port's start of a chirp lags the earliest.
+
+- ``T >= F``, so that the reads keep pace with the chirps.
+- The skew is at most ``2T - A - F - 16``. Chirp ``c + 2`` starts on the earliest port ``2T`` after chirp ``c`` did, and by then chirp ``c`` must have closed on the latest port (skew plus ``A``) and been read out (``F`` more).
+
+Where the period changes, as at a frame boundary, the first rule above applies with the actual chirp starts. At the full profile (``N = 512``, 20 us chirps at 360 MHz) the skew limit is 14,400 - 512 - 4,096 - 16 = 9,776 cycles when ports deliver one beat per cycle. Transceivers at 40 Msps deliver a beat every 9 cycles, so ``A`` is 4,608 and the skew limit 5,680 cycles. A chirp that closes by the chirp timeout, or only at the port's next chirp start, has a longer ``A``.
+
+These limits assume that the cube writer is never held back by the memory port. A memory that holds back cube writes long enough delays the reads, and the overflow rule then aborts the frame whose chirp meets an unreleased half.
+
+A change of ``N`` between frames needs an idle gap, because the range FFT takes a new size only once its lanes are empty. The first frame-start beat of the new frame, on any port, must come at least ``G = 2 * F_old + N_old + 64`` cycles after the last chirp of the previous granted frame has closed on every port, with ``N_old`` and ``F_old`` that frame's. That is 17,472 cycles from ``N = 1024`` at ``NUM_RX = 16``. A refused frame writes no chirp and does not count as the previous frame. The bound is reached as follows:
+
+- When the last chirp ``g`` of the previous frame closes on the last port, it is complete. The half of chirp ``g`` was released before the earliest port started ``g``, so the read of chirp ``g - 2`` had ended, and chirp ``g - 1`` had closed on every port before that port started ``g``. The reads of ``g - 1`` and ``g`` therefore end within ``2 * F_old``.
+- The lanes then empty. At ``N_old = 1024`` the first chirp of a new size was measured to be read 1,058 cycles (``N_old + 34``) later than it would be without the change. ``N_old + 64`` leaves 30 cycles for that and for the pipeline of the first rule.
+- The new frame therefore finds both halves released and the lanes idle, as after reset, and the first rule applies to it from its first chirp.
+
+A frame that starts inside the gap either completes with its first reads delayed, or is aborted by the overflow rule where one of its chirps meets an unreleased half. No sample of either frame is written in the wrong place.
 
 Profile and frame sequencing
 ----------------------------
@@ -172,6 +196,8 @@ A slot freed by a B response reads FREE from the fifth cycle after that response
 Frames enter the back end in the order of their numbers. The Doppler engine takes the oldest BACK frame it has not processed. It may start frame n+1 while the angle engine and the point-cloud writer still work on frame n.
 
 An aborted frame gets no header. ``FRAMES_ABORTED`` counts it once, ``IRQ_STATUS.FRAME_DROPPED`` is set, and its reason sets ``ERR_STATUS.abort_early_start`` (a frame start on a port that had not finished the frame) or ``ERR_STATUS.abort_overflow`` (a chirp buffer overflow). When both happen to the frame in the same cycle, both bits are set. Every chirp carries its frame number from the chirp buffer to the cube writer, and the cube writer discards every sample of an aborted frame, including chirps still in the repair unit or the FFT when the abort happened. No sample of an aborted frame reaches DRAM after the abort, and no sample of it ever lands in another frame's cube.
+
+A change of ``N`` from one frame to the next needs the idle gap ``G`` of the chirp buffer section before the new frame starts. A frame that starts inside the gap, or whose ports break the skew limit, is aborted by the overflow rule where one of its chirps finds its half unreleased, and the other open frame is not affected.
 
 A frame refused while its ports are still streaming does not count as an open frame for ``STATUS`` bit 6 or ``STATUS.IDLE``. Because ``ENABLE`` is 0 after reset, a frame start before software has set it is refused and counted.
 

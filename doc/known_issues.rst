@@ -34,9 +34,6 @@ Verification gaps
 - ``slot_wait`` runs in ``make regress`` only. CI keeps ``slot_wait_held_plane``, where frame 2 also waits for a slot freed late, but the held burst is the first of the last plane, not the last burst, so CI does not run a slot waiting on a single outstanding write-back burst.
 - Both slots publishing in the Doppler engine in one cycle has no cover point. It was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
-- ``overflow_next_frame`` fails. With ``N = 128`` in every frame and the last port 96 cycles past the skew limit on frame A's last two chirps, port 0's frame-start beat of frame B overflows the half of A's chirp ``g - 1``. B is aborted as specified (``abort_overflow`` alone, counted once, one ``FRAME_DROPPED``, no header, no cube write) and A completes bit-true. The ingress then never closes B. ``STATUS.INGRESS_BUSY`` is still set 1,216 cycles after every port has sent the last beat of B, and frame C, started on both ports 1,219 cycles after that beat with no lag, is aborted by overflow at its chirp 0. In a probe that was not kept, with 5,000 idle cycles before C, C and a frame D after it were both aborted the same way, so the block does not recover without a reset.
-- ``size_change_gap`` and ``size_change_gap_rx4`` fail in their first frame, before any change of ``N``, on the limits of the draft chirp-buffer rules (``T >= F`` and a skew of at most ``2T - A - F`` with ``A = N * beat_interval``). In the default build frame 0 (``N = 128``, ``T = F = 1,024``, beat every 4 cycles, last port lagging 512 cycles, the limit) is aborted with ``abort_overflow`` at its chirp 2: the other ports start it in cycle 3,305 and ``irq`` rises in cycle 3,311, with ``ERR_STATUS`` 0x00200000 and ``FRAMES_ABORTED`` 1. In the ``rx4`` build frame 0 (``N = 1024``, ``T = F = A = 2,048``, one port) is aborted at its chirp 2 in cycle 7,087. Probes place two causes. At ``T = F`` the read falls one cycle further behind with every chirp: with the last port ``d`` cycles inside the limit the overflow moves to chirp ``2 + d``. At exactly the skew limit the frame overflows at chirp 2 with any ``T`` from ``F + 1`` to ``F + 8``, and streams one cycle inside it. In the ``rx4`` build ``T = F + 1`` overflows and ``T = F + 2`` streams. With ``T = F + 1`` and the last port one cycle inside the limit, the default chain 128, 1024, 256, 1024, 512 passed with every gap exactly ``G`` and every frame bit-true, and the ``rx4`` change from 1024 to 256 passed at ``T = F + 2`` and exactly ``G``, so the gap ``G`` held in every case measured. Either the RTL must read a chirp in ``F`` cycles and meet the limit to the cycle, or the specification must state the limits that the RTL meets.
-- The specification does not bound a new frame's chirp 0 while a lagging port still fills the old frame's last chirp, nor say which of the two open frames a chirp-buffer overflow then aborts, nor state ``T >= F`` beside the skew limit (design review).
 - ``enable_race`` makes ``ENABLE`` writes at and after a frame's request, and a slot that first reads FREE in the cycle of a frame's first frame-start beat or in the cycle after it, at the top level. A region write landing in the grant cycle after an ``ENABLE`` clear is tested in the control unit test only (``ctrl_request_race``).
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
@@ -58,7 +55,7 @@ Weaknesses found by review or reading
 - A double error on a plane buffer write-back read is credited to the right frame with no spare cycle, because the next fill can take the buffer in the cycle the error is decoded.
 - The repair unit's lookahead queue is about 5,000 flops (33 entries of 152 bits) outside the RAM wrappers. Its channel state save and restore never meet only because ingress sends whole chirps pair by pair, which an assertion checks.
 - CFAR holds ``Gr + Tr`` rows ahead even with the range test off, and runs near 7 cycles per cell at ``L = 32`` because of its fixed cost per row.
-- Ingress reports frame aborts and ends one cycle later than before, which tightens the port skew limit by a few cycles.
+- The skew limit of the specification keeps 16 cycles for the pipeline from a chirp's close to its read and from the read's end to the release of its half. ``size_change_gap`` runs every frame at that limit. That a chirp start before the read of the chirp two before it has ended always overflows is tested only 96 cycles past ``2T - A - F`` (``skew_outside``) and not at the edge. A short last chirp at a change of ``N``, and a chirp closed only by the timeout or the next chirp start at a frame boundary, have no top-level test.
 - The tile buffer keeps its own output queue instead of ``sgr_fifo``, because its flush drops every queued beat of an aborted tile in one cycle.
 - A packed 1R1W array writes one cycle after its port and forwards a read of that word itself. It relies on the other words of a macro row reading back unchanged while one word of the row is written. The macro models do so, and the real macros are not modelled there.
 - The write stage of a packed 1R1W array has no reset, because the wrappers have none, so one write to an unknown address can land at the first clock edge after power-up, into a RAM whose contents are unknown anyway.

@@ -282,7 +282,7 @@
                periods[f], period_low, period_high, beat_interval << n_log2, gap_read_time(n_log2),
                (NUM_PORTS > 1) ? $sformatf("lag of port %0d %0d to %0d, skew limit %0d", NUM_PORTS - 1,
                                            lag_low, lag_high, gap_skew_limit(n_log2, periods[f])) :
-               $sformatf("one port, no lag (2T - A - F is %0d)", gap_skew_limit(n_log2, periods[f])));
+               $sformatf("one port, no lag (2T - A - F - 16 is %0d)", gap_skew_limit(n_log2, periods[f])));
       if (period_low != longint'(periods[f]) || period_high != longint'(periods[f])) begin
         fail($sformatf("frame %0d: chirp period %0d to %0d, intended %0d", f, period_low,
                        period_high, periods[f]));
