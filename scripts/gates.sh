@@ -94,12 +94,14 @@ case $mode in
     } >"$tree/sgr_$build.f"
 
     # The model is compiled in several parts instead of one file, so that the
-    # code of a large netlist does not go through one compiler run.
+    # code of a large netlist does not go through one compiler run. The pair
+    # wrapper stops on a parameter that the netlist was not synthesized with,
+    # and -Wno-fatal would let that $fatal pass as a warning.
     root=build/gates/$tag
     [[ $mode == pair ]] && root=$root/pair
     [[ ${GATES_CELLS:-} == platform ]] && root=$root/platform
     RTL_ROOT=$tree BUILD_ROOT=$root \
-      SIM_FLAGS="-MAKEFLAGS VM_PARALLEL_BUILDS=1 -Wno-TIMESCALEMOD -Wno-SPECIFYIGN ${SIM_FLAGS:-}" \
+      SIM_FLAGS="-MAKEFLAGS VM_PARALLEL_BUILDS=1 -Wno-TIMESCALEMOD -Wno-SPECIFYIGN -Werror-USERFATAL ${SIM_FLAGS:-}" \
       scripts/run_test.sh "$target"
     status=$?
     if [[ $mode == pair && $status -eq 0 ]]; then
