@@ -11,12 +11,11 @@ Features not built
 Targets missed or not measured
 ------------------------------
 
-- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose last ``make floorplan`` (+860.6 ps at 23,358 cells) ran before its frame-start-beat and region-check changes and was not run again.
+- Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose ``make floorplan`` on the release RTL gives +801.1 ps at 23,901 cells.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- No unit has been laid out to the end of routing. ``make pnr`` was run on the four units under 40,000 cells (detection list, cube writer, memory port, point-cloud writer) on a machine at a load of 40 to 66, and was stopped after about 100 minutes with three units in global routing and the cube writer in global placement. Their last figures, after clock-tree synthesis with estimated wires, were +71 ps, +551 ps and +413 ps of setup slack for the detection list (the earlier 1R1W list), memory port and point-cloud writer. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build. Control is 23,358 cells in ``make floorplan`` now that its Doppler window and channel map banks are on four fakeram7_256x32 macros, and has not been laid out. Its region and profile check is about 7,000 generic gates (20 comparators and 5 adders of 41 bits) and could check one region pair per cycle, which would delay the check's result and needs a change to the specification.
-- A second ``make pnr PNR_TOPS=sgr_det_list`` ran on the final RTL on up to three cores. After global routing the setup slack was +1,022.3 ps with no negative slack (WC), and after clock-tree synthesis the worst hold slack at BC was +0.07 ps. Detailed routing was in its first optimization iteration with 2,103 violations after 36 minutes when the run had to stop, so no unit has a routed result yet.
+- Three of the five units under 40,000 cells are laid out to the end of routing, the detection list, the point-cloud writer and the memory port, each with no router DRC violation and no negative slack (README). The cube writer and control are not. The cube writer's run was still in timing repair after global routing when work stopped, 75 minutes into that stage, which went through its 50,000 nets at about 1,000 every two and a half minutes. After clock-tree synthesis it had -2,689.6 ps of setup slack at WC (TNS -1.96 us) and -2,382 ps of hold slack. The worst path starts at a tile-buffer macro whose clock arrives 4.7 ns after the clock port, through a leaf buffer of 1,667 ps that drives macro clock pins with a transition of 861 ps, and hold repair had put chains of 2-input buffers on the reset input. The clock tree of the 64 ``fakeram7_2048x39`` macros needs its own settings (leaf load, buffer spacing, macro placement) before a second run. Control has had no layout run, because only two runs fit in memory at once (a detailed router takes up to 9 GB) and a run of 20,000 to 28,000 cells took about an hour of stages on three cores. The memory port's first run of this RTL was killed by the kernel when memory ran out in its first detailed-routing iteration, and its second run routed. An earlier run of four of the units on a machine at a load of 40 to 66 was stopped after about 100 minutes in global routing and placement, with the cube writer in global placement. The best timing figures of the two units not routed are the pre-placement estimates of ``make floorplan``, +690.2 ps for the cube writer and +801.1 ps for control. Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 272 macros (``make macros``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI takes 75 min 38 s on two cores, over the 60 minutes it must stay within (the hard limit is 120). We timed ``.ci/run`` on a clean clone under ``taskset -c 0,1`` with an empty HOME, while cores 2 to 7 held only the whole-block synthesis. It passed and used 8,990 CPU s: lint 105 s, test 5,951 s, elab 121 s, formal 1,048 s and the mutants 1,762 s. The earlier estimate of 52 to 54 minutes counted the test step at about 4,270 CPU s from runs with a warm compiler cache. In CI the cache starts empty, and the 53 model builds of the test step took 1,802 s of the 5,951. Simulation took most of the rest, with ``chirp_timing`` at 860 s and ``error_table_list64`` at 508 s. The mutant step took 894 s wall for its 93 rows, twice the 297 s measured with a warm cache. Cutting CI further needs fewer or cheaper model builds (one top-level model for more of the tests, or a compiler cache that CI keeps) or shorter top-level tests, and none of these has been tried.
+- CI takes 63 min 34 s on two cores, over the 60 minutes aimed at (the limit is 90, the hard limit 120). We timed ``.ci/run`` on a clean clone under ``taskset -c 0,1`` with an empty HOME and a cold compiler cache, while cores 2 to 7 held two layout runs and gate-level model builds. It passed and used 7,281 CPU s: lint 46 s, test 2,475 s, elab 85 s beside formal 548 s, and the mutants 740 s. The earlier figure of 75 min 38 s was taken beside a whole-block synthesis, and the test step has grown since by four top-level tests (``size_change_gap`` alone 739 s of CPU, the longest test, started first beside ``chirp_timing``). Cutting CI further needs fewer or cheaper model builds (one top-level model for more of the tests, or a compiler cache that CI keeps) or shorter top-level tests, and none of these has been tried.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 
 Verification gaps
@@ -44,7 +43,7 @@ Verification gaps
 - Every scaling pattern of the used stages is tested at each range size (128, 256, 512 and 1024 patterns at ``N`` of 128, 256, 512 and 1024), but in the ``rx4`` build only, by ``range_fft_scale_patterns``. Each pattern is one chirp of four channels in a frame of its own, with the two slots taking turns, and the chirps follow one another at full rate with no stalls or resets. Every output beat and the overflow flag are compared bit-true with the reference model, and 992 of the 1,920 chirps clip. In ``make test`` on a loaded 8-core machine the test took 25 to 30 s of CPU besides the ``rx4`` model build it shares with ``range_fft_rx4`` (about 22 s cold), of which the vectors took about 9 s and the simulation of 2.79 million cycles 16 to 20 s. The bits of ``range_scale`` above the used stages are drawn at random for each chirp, and each of them is set in some chirps and clear in others at every size below 1024 points. In a probe of the model alone, not kept as a test, flipping any one used bit of a chirp's pattern changed the output of every chirp (all but 3 of the 40,960 channel transforms at 1024 points). The 8- and 16-channel builds run only the patterns of the other range FFT unit tests: 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points). The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256).
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
-- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it (the angle engine's on a later synthesis of 174,268 cells from the release RTL). The Doppler engine has not run as gates. The Doppler engine's synthesis was stopped after 15 minutes, because on the loaded machine the CFAR model alone took about 1,000 s to build and the Doppler engine has more than five times its cells. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it (the angle engine's on a later synthesis of 174,268 cells from the release RTL). The Doppler engine has not run as one netlist (344,030 cells). Its fill, writer, plane buffers and power each match their RTL on every valid output in every cycle beside it in ``e2e_small``, and ``make gates`` cannot run them inside the RTL block because the engine sets their parameters and the netlists have none. The compute part (278,058 cells) has not run as gates: its model build was killed twice when the machine ran out of memory beside two layout runs. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
 - The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
