@@ -109,4 +109,4 @@ Every figure above comes from the release RTL except these. The whole-block `mak
 
 ## Release 1.0
 
-This RTL is release 1.0, and `ID` reads 0x53520100 (block 0x5352, major 1, minor 0). For it we ran `make ci` (lint, test, elab, formal and every mutant row) and `make release`, `make floorplan` of control, the angle engine, the Doppler engine and its parts, `make gates_pair` with the angle engine and four of the five Doppler parts, and `make pnr` of five units, three of them to the end of routing, with the results above. `make coverage`, `make formal_deep`, the whole-block `make synth` and `make gates_reset`, and the other units' gate-level runs and estimates used earlier RTL, as the paragraph above says. We did not run a top-level test on the whole-block netlist (it does not fit the machine) or the whole Doppler engine as gates, and two of the five units under 40,000 cells (cube writer and control) have no routed layout. Those misses and the open verification gaps are in Known issues.
+This RTL is release 1.0, and `ID` reads 0x53520100 (block 0x5352, major 1, minor 0). For it we ran `make ci` (lint, test, elab, formal and every mutant row) and `make release`, `make floorplan` of control, the angle engine, the Doppler engine and its parts, `make gates_pair` with the angle engine and four of the five Doppler parts, and `make pnr` of four units, three of them to the end of routing, with the results above. `make coverage`, `make formal_deep`, the whole-block `make synth` and `make gates_reset`, and the other units' gate-level runs and estimates used earlier RTL, as the paragraph above says. We did not run a top-level test on the whole-block netlist (it does not fit the machine) or the whole Doppler engine as gates, and two of the five units under 40,000 cells (cube writer and control) have no routed layout. Those misses and the open verification gaps are in Known issues.
