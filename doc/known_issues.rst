@@ -43,7 +43,7 @@ Verification gaps
 - Every scaling pattern of the used stages is tested at each range size (128, 256, 512 and 1024 patterns at ``N`` of 128, 256, 512 and 1024), but in the ``rx4`` build only, by ``range_fft_scale_patterns``. Each pattern is one chirp of four channels in a frame of its own, with the two slots taking turns, and the chirps follow one another at full rate with no stalls or resets. Every output beat and the overflow flag are compared bit-true with the reference model, and 992 of the 1,920 chirps clip. In ``make test`` on a loaded 8-core machine the test took 25 to 30 s of CPU besides the ``rx4`` model build it shares with ``range_fft_rx4`` (about 22 s cold), of which the vectors took about 9 s and the simulation of 2.79 million cycles 16 to 20 s. The bits of ``range_scale`` above the used stages are drawn at random for each chirp, and each of them is set in some chirps and clear in others at every size below 1024 points. In a probe of the model alone, not kept as a test, flipping any one used bit of a chirp's pattern changed the output of every chirp (all but 3 of the 40,960 channel transforms at 1024 points). The 8- and 16-channel builds run only the patterns of the other range FFT unit tests: 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points). The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256).
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
-- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it (the angle engine's on a later synthesis of 174,268 cells from the release RTL). The Doppler engine has not run as one netlist (344,030 cells). Its fill, writer, plane buffers and power each match their RTL on every valid output in every cycle beside it in ``e2e_small``, and ``make gates`` cannot run them inside the RTL block because the engine sets their parameters and the netlists have none. The compute part (278,058 cells) has not run as gates: its model build was killed twice when the machine ran out of memory beside two layout runs. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
+- The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it (the angle engine's on a later synthesis of 174,268 cells from the release RTL). The Doppler engine has not run as one netlist (344,030 cells). Its five parts (343,543 cells and all 90 macros) each match their RTL on every valid output in every cycle beside it in ``e2e_small``, so about 740 cells of the engine's own control logic have not run as gates. ``make gates`` cannot run four of the parts inside the RTL block, because the engine sets their parameters and the netlists have none. The compute part's model build needs about 9 GB free for the whole build, and two builds beside two layout runs were killed by the kernel. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
 - The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.

@@ -81,7 +81,7 @@ Only figures that a make target measured are listed.
 | Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), 163 s | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
 | memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20, also with abc bmc3, in 68 s | `make formal_deep`, `make formal` |
-| synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`, the angle engine on a synthesis of 174,268 cells from the release RTL); the Doppler engine's fill, writer, plane buffers and power each equal to their RTL beside it in `e2e_small`, the compute part (278,058 cells) not run, its model build killed twice when memory ran out; the whole Doppler engine (344,030 cells) not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f`, `make gates_pair` |
+| synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`, the angle engine on a synthesis of 174,268 cells from the release RTL); the Doppler engine's five parts (fill, writer, plane buffers, power and compute, 278,058 cells) each equal to their RTL beside it in `e2e_small`; the whole Doppler engine (344,030 cells) not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f`, `make gates_pair` |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 906,140 cells, 6 min 28 s, 9.8 GB, on the netlist of the RTL before the region-check change | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
 | useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
@@ -109,4 +109,4 @@ Every figure above comes from the release RTL except these. The whole-block `mak
 
 ## Release 1.0
 
-This RTL is release 1.0, and `ID` reads 0x53520100 (block 0x5352, major 1, minor 0). For it we ran `make ci` (lint, test, elab, formal and every mutant row) and `make release`, `make floorplan` of control, the angle engine, the Doppler engine and its parts, `make gates_pair` with the angle engine and four of the five Doppler parts, and `make pnr` of four units, three of them to the end of routing, with the results above. `make coverage`, `make formal_deep`, the whole-block `make synth` and `make gates_reset`, and the other units' gate-level runs and estimates used earlier RTL, as the paragraph above says. We did not run a top-level test on the whole-block netlist (it does not fit the machine) or the whole Doppler engine as gates, and two of the five units under 40,000 cells (cube writer and control) have no routed layout. Those misses and the open verification gaps are in Known issues.
+This RTL is release 1.0, and `ID` reads 0x53520100 (block 0x5352, major 1, minor 0). For it we ran `make ci` (lint, test, elab, formal and every mutant row) and `make release`, `make floorplan` of control, the angle engine, the Doppler engine and its parts, `make gates_pair` with the angle engine and the five Doppler parts, and `make pnr` of four units, three of them to the end of routing, with the results above. `make coverage`, `make formal_deep`, the whole-block `make synth` and `make gates_reset`, and the other units' gate-level runs and estimates used earlier RTL, as the paragraph above says. We did not run a top-level test on the whole-block netlist (it does not fit the machine) or the whole Doppler engine as gates, and two of the five units under 40,000 cells (cube writer and control) have no routed layout. Those misses and the open verification gaps are in Known issues.
