@@ -80,11 +80,6 @@
     return (NUM_RX << range_log2) / 2;
   endfunction
 
-  // G = 2 * F_old + N_old + 64
-  function automatic int unsigned gap_cycles(int unsigned range_log2);
-    return 2 * gap_read_time(range_log2) + (1 << range_log2) + 64;
-  endfunction
-
   // 2T - A - F - 16, with A = N * beat_interval and 16 cycles of read pipeline
   function automatic int unsigned gap_skew_limit(int unsigned range_log2, int unsigned period);
     return 2 * period - (beat_interval << range_log2) - gap_read_time(range_log2) - 16;
@@ -183,7 +178,7 @@
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (gap_last[p][f-1] > closed) closed = gap_last[p][f-1];
         end
-        target = longint'(closed) + longint'(gap_cycles(range_log2[f-1]));
+        target = longint'(closed) + longint'(gap_after_frame(range_log2[f-1]));
       end
       // A beat driven after s more falling edges is taken at count gap_clock + s + 1
       if (target - longint'(gap_clock) - 1 < 0) begin
@@ -316,10 +311,10 @@
         $display("figure gap N %0d to %0d: last beat of frame %0d at %0d (port %0d), %s", sizes[f-1],
                  sizes[f], f - 1, closed, closed_port, $sformatf(
                  "first frame-start beat of frame %0d at %0d (port %0d), gap %0d, G %0d", f, opened,
-                 opened_port, gap, gap_cycles(range_log2[f-1])));
-        if (gap != longint'(gap_cycles(range_log2[f-1]))) begin
+                 opened_port, gap, gap_after_frame(range_log2[f-1])));
+        if (gap != longint'(gap_after_frame(range_log2[f-1]))) begin
           fail($sformatf("frame %0d: gap %0d, intended G = %0d", f, gap,
-                         gap_cycles(range_log2[f-1])));
+                         gap_after_frame(range_log2[f-1])));
         end
       end
     end
