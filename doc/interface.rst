@@ -756,12 +756,12 @@ Registers are 32 bits at word-aligned byte addresses. An access to an unmapped a
      - RO
      - 0
      - [19:0] ``ADDR`` (bank and word), [31] ``VALID``, first double error of memory ``m`` since its clear, ``m < NUM_ECC_MEMS``
-   * - 0x100 to 0x130
+   * - 0x100 to 0x13C
      - staging profile
      - RW
      - 0
      - see profile registers
-   * - 0x180 to 0x1B0
+   * - 0x180 to 0x1BC
      - committed profile
      - RO
      - 0
@@ -905,6 +905,12 @@ Register details:
      - [0] ``tdm_en``, [31:16] ``tdm_step``
    * - 0x130
      - [15:0] ``chirp_timeout`` (cycles)
+   * - 0x134
+     - [0] ``mode`` (0 TDM, 1 DDM), [6:4] ``ddm_bands`` (log2 of the band count M), [12:8] ``ddm_ambig_shift`` (ambiguity threshold), [27:16] ``tx_enable`` (DDM transmitters on, bit k transmitter k)
+   * - 0x138
+     - [3:0] ``tx0_band``, [7:4] ``tx1_band``, [11:8] ``tx2_band``, [15:12] ``tx3_band``, [19:16] ``tx4_band``, [23:20] ``tx5_band``, [27:24] ``tx6_band``, [31:28] ``tx7_band``
+   * - 0x13C
+     - [3:0] ``tx8_band``, [7:4] ``tx9_band``, [11:8] ``tx10_band``, [15:12] ``tx11_band``
 
 .. end generated profile registers
 

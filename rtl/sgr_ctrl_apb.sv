@@ -130,7 +130,7 @@ module sgr_ctrl_apb
   localparam apb_addr_t REG_ECC_INJECT = 16'h094;
   localparam apb_addr_t REG_ECC_CLEAR = 16'h098;
 
-  localparam int unsigned PROFILE_WORDS = 13;
+  localparam int unsigned PROFILE_WORDS = 16;
   localparam logic [9:0] STAGING_BLOCK = 10'h004;  // 0x100 in 64-byte blocks
   localparam logic [9:0] COMMITTED_BLOCK = 10'h006;  // 0x180
   localparam logic [7:0] MEM_STAT_PAGE = 8'h02;  // 0x200
@@ -197,6 +197,14 @@ module sgr_ctrl_apb
         word[31:16] = prof.tdm_step;
       end
       4'd12:   word[15:0] = prof.chirp_timeout;
+      4'd13: begin
+        word[0]     = prof.mimo;
+        word[6:4]   = prof.ddm_bands;
+        word[12:8]  = prof.ddm_ambig_shift;
+        word[27:16] = prof.tx_enable;
+      end
+      4'd14:   word = prof.tx_band[7:0];
+      4'd15:   word[15:0] = prof.tx_band[11:8];
       default: word = '0;
     endcase
     return word;
@@ -253,6 +261,14 @@ module sgr_ctrl_apb
         next.tdm_step = word[31:16];
       end
       4'd12:   next.chirp_timeout = word[15:0];
+      4'd13: begin
+        next.mimo            = mimo_e'(word[0]);
+        next.ddm_bands       = word[6:4];
+        next.ddm_ambig_shift = word[12:8];
+        next.tx_enable       = word[27:16];
+      end
+      4'd14:   next.tx_band[7:0] = word;
+      4'd15:   next.tx_band[11:8] = word[15:0];
       default: next = prof;
     endcase
     return next;

@@ -121,6 +121,17 @@ package sgr_pkg;
     logic early_start;  // frame start on a port inside the frame
   } abort_reason_t;
 
+  // DOPPLER-DIVISION MIMO
+  localparam int unsigned DDM_BANDS_MAX = 16;
+  localparam int unsigned DDM_BAND_W = 4;
+  localparam int unsigned DDM_RUN_PLANES = 8;  // planes per plane buffer in a DDM frame
+  localparam int unsigned SNAP_SAMPLES = (NUM_VCH > 16 * NUM_RX) ? NUM_VCH : 16 * NUM_RX;
+
+  typedef enum logic {
+    MIMO_TDM = 1'b0,
+    MIMO_DDM = 1'b1
+  } mimo_e;
+
   // RUN-TIME PROFILE
   typedef struct packed {
     logic [NLOG2_W-1:0] n_log2;  // range size
@@ -154,7 +165,26 @@ package sgr_pkg;
     logic [15:0] tdm_step;
     logic [15:0] chirp_timeout;
     logic compress;  // cube in block floating point
+    mimo_e mimo;
+    logic [2:0] ddm_bands;  // log2 of the band count M
+    logic [4:0] ddm_ambig_shift;  // ambiguity flag threshold, a power of two
+    logic [NUM_TX-1:0] tx_enable;  // DDM transmitters on
+    logic [NUM_TX-1:0][DDM_BAND_W-1:0] tx_band;  // DDM band of each transmitter
   } profile_t;
+
+  // Bands below M that no enabled transmitter uses
+  function automatic logic [DDM_BANDS_MAX-1:0] ddm_empty_bands(
+      logic [2:0] bands_log2, logic [NUM_TX-1:0] enable,
+      logic [NUM_TX-1:0][DDM_BAND_W-1:0] band);
+    logic [DDM_BANDS_MAX-1:0] used;
+    logic [DDM_BANDS_MAX-1:0] below_m;
+    used = '0;
+    for (int k = 0; k < NUM_TX; k++) begin
+      if (enable[k]) used[band[k]] = 1'b1;
+    end
+    below_m = DDM_BANDS_MAX'((32'd1 << (32'd1 << bands_log2)) - 32'd1);
+    return below_m & ~used;
+  endfunction
 
   // COMPRESSED CUBE BLOCK, 16 CHANNELS OF ONE ROW IN ONE BEAT
   localparam int unsigned BFP_COMPONENTS = 32;  // I then Q of each channel

@@ -190,6 +190,12 @@ PROFILE = [
     Reg("REPAIR_BURST", 0x28, "RW", fields=[Field("REPAIR_MAX_BURST", 9, 0)]),
     Reg("TDM", 0x2C, "RW", fields=[bit("TDM_EN", 0), Field("TDM_STEP", 31, 16)]),
     Reg("TIMEOUT", 0x30, "RW", fields=[Field("CHIRP_TIMEOUT", 15, 0, "cycles")]),
+    Reg("MIMO", 0x34, "RW",
+        fields=[bit("MODE", 0, "0 TDM, 1 DDM"), Field("DDM_BANDS", 6, 4, "log2 of the band count M"),
+                Field("DDM_AMBIG_SHIFT", 12, 8, "ambiguity threshold"),
+                Field("TX_ENABLE", 27, 16, "DDM transmitters on, bit k transmitter k")]),
+    Reg("DDM_BAND0", 0x38, "RW", fields=[Field(f"TX{k}_BAND", 4 * k + 3, 4 * k) for k in range(8)]),
+    Reg("DDM_BAND1", 0x3C, "RW", fields=[Field(f"TX{k}_BAND", 4 * k - 29, 4 * k - 32) for k in range(8, 12)]),
 ]
 
 # Memory port clients, in counter order

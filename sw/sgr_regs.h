@@ -55,7 +55,7 @@
 /* Profile registers: staging set, read-only committed copy */
 #define SGR_PROFILE_STAGING        0x100u
 #define SGR_PROFILE_COMMITTED      0x180u
-#define SGR_PROFILE_WORDS          13u
+#define SGR_PROFILE_WORDS          16u
 #define SGR_PROF_SIZE              0x00u
 #define SGR_PROF_RANGE_SCALE       0x04u
 #define SGR_PROF_DOPPLER_SCALE     0x08u
@@ -69,6 +69,9 @@
 #define SGR_PROF_REPAIR_BURST      0x28u
 #define SGR_PROF_TDM               0x2Cu
 #define SGR_PROF_TIMEOUT           0x30u
+#define SGR_PROF_MIMO              0x34u
+#define SGR_PROF_DDM_BAND0         0x38u
+#define SGR_PROF_DDM_BAND1         0x3Cu
 
 /* Memory port clients */
 #define SGR_CLIENT_CUBE_WRITE      0u
@@ -247,6 +250,43 @@
 /* Profile word 0x30 */
 #define SGR_PROF_CHIRP_TIMEOUT_SHIFT 0u
 #define SGR_PROF_CHIRP_TIMEOUT_MASK 0x0000FFFFu
+
+/* Profile word 0x34 */
+#define SGR_PROF_MODE              0x00000001u
+#define SGR_PROF_DDM_BANDS_SHIFT   4u
+#define SGR_PROF_DDM_BANDS_MASK    0x00000070u
+#define SGR_PROF_DDM_AMBIG_SHIFT_SHIFT 8u
+#define SGR_PROF_DDM_AMBIG_SHIFT_MASK 0x00001F00u
+#define SGR_PROF_TX_ENABLE_SHIFT   16u
+#define SGR_PROF_TX_ENABLE_MASK    0x0FFF0000u
+
+/* Profile word 0x38 */
+#define SGR_PROF_TX0_BAND_SHIFT    0u
+#define SGR_PROF_TX0_BAND_MASK     0x0000000Fu
+#define SGR_PROF_TX1_BAND_SHIFT    4u
+#define SGR_PROF_TX1_BAND_MASK     0x000000F0u
+#define SGR_PROF_TX2_BAND_SHIFT    8u
+#define SGR_PROF_TX2_BAND_MASK     0x00000F00u
+#define SGR_PROF_TX3_BAND_SHIFT    12u
+#define SGR_PROF_TX3_BAND_MASK     0x0000F000u
+#define SGR_PROF_TX4_BAND_SHIFT    16u
+#define SGR_PROF_TX4_BAND_MASK     0x000F0000u
+#define SGR_PROF_TX5_BAND_SHIFT    20u
+#define SGR_PROF_TX5_BAND_MASK     0x00F00000u
+#define SGR_PROF_TX6_BAND_SHIFT    24u
+#define SGR_PROF_TX6_BAND_MASK     0x0F000000u
+#define SGR_PROF_TX7_BAND_SHIFT    28u
+#define SGR_PROF_TX7_BAND_MASK     0xF0000000u
+
+/* Profile word 0x3C */
+#define SGR_PROF_TX8_BAND_SHIFT    0u
+#define SGR_PROF_TX8_BAND_MASK     0x0000000Fu
+#define SGR_PROF_TX9_BAND_SHIFT    4u
+#define SGR_PROF_TX9_BAND_MASK     0x000000F0u
+#define SGR_PROF_TX10_BAND_SHIFT   8u
+#define SGR_PROF_TX10_BAND_MASK    0x00000F00u
+#define SGR_PROF_TX11_BAND_SHIFT   12u
+#define SGR_PROF_TX11_BAND_MASK    0x0000F000u
 
 /* Values of ID */
 #define SGR_ID_BLOCK_VALUE         0x5352u

@@ -127,7 +127,7 @@ task automatic test_regs();
   read_expect(IRQ_ENABLE, 32'h2);
 
   // Unmapped addresses
-  unmapped = '{16'h09C, 16'h0AC, 16'h0FC, 16'h134, 16'h17C, 16'h1B4, 16'h1FC, 16'h20C, 16'h21C,
+  unmapped = '{16'h09C, 16'h0AC, 16'h0FC, 16'h140, 16'h17C, 16'h1C0, 16'h1FC, 16'h20C, 16'h21C,
                16'h200 + 16'(16 * NUM_STATS), 16'h2FC, 16'h300 + 16'(4 * NUM_RX), 16'h3FC,
                16'h400, 16'h1000, 16'h3FFC, 16'h7800, 16'h7FFC, 16'h8000, 16'hFFFC};
   foreach (unmapped[i]) begin
