@@ -70,7 +70,7 @@ Units
 
 Shared modules are the package ``sgr_pkg``, the RAM wrappers ``sgr_ram_1p`` and ``sgr_ram_1r1w`` (one-cycle registered read), ``sgr_fifo``, the skid buffer ``sgr_skid``, the SECDED encoder and decoder, the complex multiplier ``sgr_cmul``, the radix-2^2 stage ``sgr_fft_stage`` and lane ``sgr_fft_lane`` that all three transforms use, and ``sgr_rst_sync``. The RAM wrappers carry a behavioural model for simulation and map arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros in synthesis.
 
-Units talk through valid and ready. Only ingress cannot be throttled. Every stream carries the frame number and slot of its data, and each unit reads the context of that slot (the profile latched at the frame start and the DRAM bases), so a unit never needs to know which frame another unit is working on.
+Units talk through valid and ready. Only ingress cannot be throttled. Every stream carries the frame number and slot of its data, and each unit reads the context of that slot (the profile latched at the frame start, its MIMO mode among it, and the DRAM bases), so a unit never needs to know which frame another unit is working on.
 
 Front end
 ---------
@@ -209,6 +209,118 @@ With the bit set, the requirements' targets for latency, useful beats and accura
 
 ``compress`` is a staged and committed profile bit like the others and travels in the frame context. The profile check uses the compressed cube size when it is set. ``cube_format`` is frame error flag 11, reported by the Doppler engine and the angle engine like their overflow flags, and the frame header carries ``compress`` in word 5.
 
+Doppler-division MIMO
+---------------------
+
+In a DDM frame every enabled transmitter is on in every chirp, and the transceivers give transmitter ``k`` an extra phase of ``2 pi b_k c / M`` on chirp ``c`` of the frame, with ``b_k`` its band and ``M`` = 4, 8 or 16 the band count. The Doppler transform over the ``L`` chirps of a frame moves transmitter ``k``'s copy of a target at bin ``d`` to bin ``(d + b_k F) mod L``, with ``F = L / M`` the fold size. A target at bin ``d = q F + j`` thus appears in fold cell ``j`` of every occupied band, transmitter ``k``'s copy in band ``(q + b_k) mod M``.
+
+Bands that no transmitter uses hold only noise. In the fold cell ``j`` of a target they appear at ``(e + q) mod M`` for every empty band ``e``, so the shift ``q`` is the one that puts the empty bands on the least power. With ``q`` known, the channels of transmitter ``k`` are read from band ``(q + b_k) mod M``, and the Doppler of the detection is ``j + q F`` over all ``L`` bins of the chirp rate, not only over the ``F`` bins of one band. The angle engine makes this decision per detection.
+
+The empty-band mask must differ from each of its nonzero rotations. A mask that repeats gives equal sums at several shifts. With each transceiver's three transmitters on bands ``4c`` to ``4c + 2`` at ``M = 16``, bands 3, 7, 11 and 15 are empty, shifts 1, 5, 9 and 13 tie, and three of four decisions would be wrong. The profile check refuses such a table.
+
+Two targets in one range bin whose Doppler bins differ by a multiple of ``F`` share a fold cell, so their bands overlap and the decision can be wrong. The record carries an ambiguity flag when the second-smallest empty-band sum is within a power-of-two ratio (``ddm_ambig_shift``) of the smallest, which marks many such cases.
+
+TDM and DDM frames can follow each other and overlap in the two slots, raw or compressed. Every unit takes the mode from its slot's context, and the TDM path is unchanged.
+
+Profile
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``mimo``
+     - 1
+     - ``MIMO_TDM`` or ``MIMO_DDM``
+   * - ``ddm_bands``
+     - 3
+     - ``log2 M``, 2 to 4
+   * - ``ddm_ambig_shift``
+     - 5
+     - ambiguity threshold as a shift
+   * - ``tx_enable``
+     - ``NUM_TX``
+     - bit ``k`` enables transmitter ``k``
+   * - ``tx_band``
+     - ``NUM_TX`` x 4
+     - band ``b_k`` of transmitter ``k``
+
+The fields reset to zero, so a profile that never writes them is TDM. A TDM frame ignores them and the profile check does not look at them. ``ddm_empty_bands`` in ``sgr_pkg`` gives the mask of bands below ``M`` that no enabled transmitter uses.
+
+The check of a DDM profile asks for ``M`` of 4 to 16, ``F`` of at least 8, distinct bands below ``M`` for the enabled transmitters, at least one empty band, an empty-band mask unlike each of its rotations and a CFAR Doppler window that fits in ``F`` cells. A profile with no transmitter enabled has every band empty and fails the rotation rule.
+
+Front end and cube
+~~~~~~~~~~~~~~~~~~
+
+A DDM frame has ``L`` chirps, one per loop, and every chirp expects transmit slot 0. A nonzero slot is handled as a TDM slot mismatch. Chirp buffer, repair, window and range FFT are unchanged.
+
+The cube is ``[range][chirp][receive channel]`` with a plane of ``P = L * NUM_RX * 4`` bytes (``Pc = L * NUM_RX * 2`` compressed). The cube writer's rule, plane ``r`` at ``r * P`` and tile ``t`` at ``t * 256`` inside it, holds for any chirp count, so only the chirps per frame and the plane size change. ``L * NUM_RX`` is at least 128 in every legal profile, so a plane holds whole tiles in every build. A compressed block stays 16 consecutive samples of a plane in memory order, which spans ``16 / NUM_RX`` chirps.
+
+Doppler engine
+~~~~~~~~~~~~~~
+
+A DDM plane has ``L * NUM_RX`` samples, a sixth of a TDM plane of the same ``L``. Filled alone it would pay a read latency every 512 beats raw and 256 compressed at the DDM profile, which we estimated at about 76% useful plane reads compressed. In DDM a plane buffer therefore holds a run of ``DDM_RUN_PLANES`` = 8 consecutive planes ``8i`` to ``8i + 7``. They are contiguous in DRAM, so fill reads the run as one region of ``8 * P`` bytes in 16-beat bursts at 512-byte steps, and write-back drains it the same way. A run is at least 4 KiB raw and 2 KiB compressed, a whole number of bursts, which also covers planes smaller than one burst (256 bytes compressed in the 4-channel build at ``L = 32``). A run fills two thirds of a buffer in every build, because ``NUM_VCH = 12 * NUM_RX``. A compressed run pays one latency per 2,048 beats, so DDM runs need no pairing.
+
+Compute goes through the eight planes of a buffer in order. The window and FFT are those of TDM, each receive channel taking the place of a virtual channel, and the TDM-MIMO correction is bypassed whatever ``tdm_en`` says. The watermark moves by eight range bins, once all write-back bursts of the run and all eight power rows have their B responses. ``N`` is a multiple of 8 in every legal profile, so a run never crosses a frame.
+
+The Doppler plane is stored fold-major: bin ``b = m F + j`` (band ``m``, fold cell ``j``) goes to row ``j M + m``, so the ``M`` bands of one fold cell lie together and the angle engine reads them as one contiguous snapshot. Compute applies the permutation as it writes results into the buffer. All ``L`` rows of those channels have been read by then, as in TDM. Write-back then reads the buffer in order at one beat per cycle in every build, and every DRAM burst stays contiguous. Reading the natural order at write-back would take a beat's words from rows ``F`` apart in the same bank in the 4- and 8-channel builds, at a half or a quarter of the rate.
+
+The power is folded on its way out. The accumulator sums the channel power of each bin as in TDM, and the readout goes through it in fold order at one entry per cycle, adding the ``M`` bins of fold cell ``j`` before the shift and the cap. The shift and cap therefore apply once, to a sum of up to 40 bits. A DDM power row has ``F`` words, written as one burst of ``F / 8`` beats, and it goes to CFAR like a TDM row.
+
+CFAR and detection list
+~~~~~~~~~~~~~~~~~~~~~~~
+
+CFAR runs on rows of ``F`` cells (8 to 64) with every Doppler wrap taken mod ``F``. The row memory, range test and join are unchanged, and a row of ``F`` cells uses ``F / 2`` words of its slot. The detection list holds ``(r, j)`` in range-then-fold-cell order.
+
+Angle engine
+~~~~~~~~~~~~
+
+For detection ``(r, j)`` gather reads the fold cell's ``M * NUM_RX`` samples, one contiguous run at ``r * P + j * M * NUM_RX * 4`` (1 KiB raw and 512 bytes compressed at ``M = 16`` in the default build), into the snapshot buffer. Each half of the buffer holds ``SNAP_SAMPLES = max(NUM_VCH, 16 * NUM_RX)`` samples, 256 in the default build against 192 for TDM.
+
+After the last beat the engine sums the band powers ``B_m`` over the receive channels and, for each shift ``q``, the powers of the empty bands shifted by ``q``. The smallest sum gives ``q*``, the lowest ``q`` winning a tie, and the second smallest sets the ambiguity flag. The walk then goes over the virtual channels in ascending order as in TDM, taking channel ``v`` of transmitter ``k = v / NUM_RX`` from band ``(q* + b_k) mod M``. Channels of disabled transmitters are skipped with no grid write and their valid bits left as they are. A grid cell that a disabled channel shares with an enabled one keeps the enabled channel's sample, so one channel-map bank serves TDM and DDM frames alike. Calibration, grid map, FFTs, peaks and SNR are those of TDM.
+
+The record's Doppler bin is ``j + q* F``, read as a signed bin over ``L`` as in TDM, and word 0 bit 27 carries the ambiguity flag on both records of a detection. A target whose speed lies beyond the unambiguous range of one band is reported at its true bin.
+
+Control and point-cloud writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mode fields are staged and committed with the rest of the profile and travel in the frame context. The region check uses ``N * L * NUM_RX * 4`` bytes for the cube (half that compressed) and ``N * F * 4`` for the power map. The frame header carries the mode and ``ddm_bands`` in word 5.
+
+Budgets at the DDM profile
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DDM profile is ``N = 512``, ``L = 256`` chirps of 20 us in a 50 ms frame, ``M = 16`` (``F = 16``) and twelve transmitters on bands 0 to 11 in the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - cube
+     - 512 x 256 x 16 x 4 bytes = 8 MiB, 4 MiB compressed
+   * - cube write per chirp
+     - 32 KiB = 1,024 beats, as in TDM
+   * - plane
+     - 16 KiB = 512 beats raw, 256 compressed
+   * - run of eight planes
+     - 4,096 beats raw, 2,048 compressed, one read latency each
+   * - Doppler compute per plane
+     - 256 x 16 / 4 = 1,024 cycles; fill and write-back each need half of their channel
+   * - Doppler for a frame
+     - 512 x 1,024 cycles = 0.52 M cycles, 1.5 ms
+   * - power fold
+     - 256 cycles per plane, 16 CFAR cells and a 2-beat power row
+   * - CFAR
+     - 8 words per row at 12 cycles plus at most about 30, under 130 of 1,024 cycles
+   * - angle snapshot
+     - 32 beats raw, 16 compressed; band powers, decision and the 192-channel walk within the 512 cycles of a detection
+   * - last record after last chirp
+     - about 1.5 ms plus angle backlog, 15 ms required
+
+The requirements' targets apply to this profile raw and compressed: the last record within 15 ms of the last chirp, 80% and 70% useful beats, the range-Doppler rms error 70 dB below the strongest cell, and two targets 60 dB apart both detected. Plane-read useful beats are measured with the angle engine's snapshot reads sharing the R channel.
+
 Ownership
 ---------
 
@@ -238,7 +350,7 @@ Memories
      - 7 banks x ``RANGE_MAX`` words of 64 bits, single port
      - 64-bit word
    * - plane buffer
-     - 3 buffers x 6 banks x ``LOOPS_MAX * NUM_RX / 2`` words of 137 bits, single port
+     - 3 buffers x 6 banks x ``LOOPS_MAX * NUM_RX / 2`` words of 137 bits, single port; a buffer holds one TDM plane or a DDM run of eight planes
      - 128-bit word
    * - FFT delay lines
      - range FFT: one single-port RAM per line of 128 words or more, shared by both lanes, two steps a row; Doppler and angle: per lane, 1R1W
@@ -248,6 +360,9 @@ Memories
      - none
    * - detection list
      - ``LIST_DEPTH / 2`` rows of two entries, single port, with a five-entry read register
+     - none
+   * - angle snapshot buffer
+     - 2 halves of ``SNAP_SAMPLES`` samples (``NUM_VCH`` for TDM, ``16 * NUM_RX`` for DDM at ``M = 16``), split into even and odd 8-sample words in two 1R1W banks
      - none
    * - tables
      - range window, Doppler window, calibration, channel map, two banks each, single port
@@ -429,7 +544,7 @@ The default build (16 receive channels, ``RANGE_MAX = 1024``, ``LIST_DEPTH = 409
      - 2
      - 5,120
 
-Macro tiles are given as columns x rows. The FFT delay lines of 64 words and less and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
+A DDM snapshot half of 256 samples is 16 words in each snapshot bank, so the snapshot banks keep 32 words in the default build. Macro tiles are given as columns x rows. The FFT delay lines of 64 words and less and the descriptor and output FIFOs are at or under 4,096 bits and stay in flops.
 
 The default build maps to 272 macros: 68 fakeregfile_128x64, 12 fakeregfile_64x64, 142 fakeram7_2048x39, 33 fakeram7_256x256, 3 fakeram7_64x256, 8 fakeram_512x8 and 6 fakeram7_256x32, counted by Yosys (read_slang with ``SYNTHESIS`` defined, flattened). The check bits cost the chirp buffer its tight fit, because a 137-bit word takes a 256-bit macro row. The one-port detection list and range FFT delay lines below took the count down from 336 (64 macros to 6 and 14 to 4) to 268, and the control tables' Doppler window and channel map banks added four.
 
@@ -509,7 +624,7 @@ At the full profile (``N = 512``, ``L = 128``, 192 virtual channels, 20 us chirp
    * - last record after last chirp
      - about 9 ms plus angle backlog, 15 ms required
 
-These are the plan's figures. Measured figures are in the README with the make target that measured them.
+These are the plan's figures. The DDM profile has its own table under Doppler-division MIMO. Measured figures are in the README with the make target that measured them.
 
 Ordering models
 ---------------
