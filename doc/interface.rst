@@ -113,6 +113,8 @@ Each port carries four receive channels. Beat ``k`` of a chirp on port ``p`` hol
 
 A frame is ``L * NUM_TX`` chirps of ``N`` beats per port, where ``N`` and ``L`` come from the profile latched at the frame start. Chirp ``c`` of a frame is loop ``c / NUM_TX`` and must carry transmit slot ``c mod NUM_TX``. The four ports are one stream of chirps. Chirp ``c`` is complete when every port has closed its chirp ``c``, and it is then processed as one unit of ``NUM_RX`` channels.
 
+A DDM frame (see Doppler-division MIMO) is ``L`` chirps. Chirp ``c`` is loop ``c`` and must carry transmit slot 0. The rules below apply to it with ``L`` chirps in place of ``L * NUM_TX``: a nonzero slot is a slot error, a frame start on a port before its ``L``-th chirp aborts the frame, and chirps after the ``L``-th are excess chirps.
+
 Framing on each port follows these rules:
 
 - A chirp is open from its chirp start until it closes. It closes normally on its ``N``-th beat, whether or not that beat has ``tlast``.
@@ -171,7 +173,19 @@ A frame request is granted when all of the following hold, and is refused otherw
 - ``CTRL.ENABLE`` is 1;
 - a cube slot is FREE (slot 0 is taken first when both are FREE);
 - the committed profile that the frame gets is valid: ``n_log2`` in 7 to ``log2(RANGE_MAX)``, ``l_log2`` in 5 to 8, ``2*(cfar_gd + cfar_td) + 1 <= L`` with ``cfar_td >= 1`` and ``cfar_gd <= 4`` and ``cfar_td <= 16``, ``cfar_gr <= 4``, ``cfar_tr <= 16``, ``2*(cfar_gr + cfar_tr) + 1 <= N``, ``cfar_mode`` not 3, and with ``cfar_range_en`` set also ``cfar_tr >= 1`` and ``1 <= cfar_os_k <= 2*cfar_tr``;
+- for a DDM profile also the rules of the next list;
 - the regions are valid: every base 4 KiB aligned, ``CUBE_SIZE`` and ``POWER_SIZE`` multiples of 4 KiB, ``RING_SIZE`` a multiple of 32 bytes with ``RING_SIZE >= 32 + 2 * LIST_DEPTH * 16``, ``N * L * NUM_VCH * 4 <= CUBE_SIZE`` (``N * L * NUM_VCH * 2`` with ``compress`` set), ``N * L * 4 <= POWER_SIZE``, and no two of the five regions (cube 0, cube 1, power 0, power 1, ring, each from its base over its size) overlapping.
+
+A DDM profile (``mimo`` = 1) is valid only when all of the following hold, with ``M = 2^ddm_bands``, ``F = L / M`` and the empty-band mask ``E`` of ``M`` bits, bit ``e`` set when no enabled transmitter has band ``e``:
+
+- ``ddm_bands`` in 2 to 4 and ``l_log2 - ddm_bands >= 3`` (``F >= 8``);
+- ``tx_band[k] < M`` for every ``k`` with ``tx_enable[k]`` set, and no two enabled transmitters on one band;
+- ``E`` is not zero;
+- ``E`` differs from each of its rotations by 1 to ``M - 1`` bit positions within its ``M`` bits;
+- ``2*(cfar_gd + cfar_td) + 1 <= F``, which replaces the rule against ``L``; the other CFAR rules are those of TDM;
+- the regions hold ``N * L * NUM_RX * 4 <= CUBE_SIZE`` (``N * L * NUM_RX * 2`` with ``compress`` set) and ``N * F * 4 <= POWER_SIZE``, which replace the cube and power rules above.
+
+A profile with no transmitter enabled has every band empty and fails the rotation rule. In a TDM profile (``mimo`` = 0) the DDM fields are neither checked nor used.
 
 ``ENABLE``, the regions and the slot states are also taken as they stood in the cycle of the frame's first accepted frame-start beat, so an ``ENABLE`` write, a region write or a slot going FREE in that cycle or later does not change the answer or the refusal reasons. A slot given to a frame counts as taken from that frame's beat on, even for a second frame whose beat follows one or two cycles later.
 
@@ -213,6 +227,12 @@ Cube slot ``s`` starts at ``CUBE_BASE[s]``. It holds ``N`` planes, one per range
 
 The power map of slot ``s`` starts at ``POWER_BASE[s]`` and holds one 32-bit word per cell, cell ``(r, d)`` at ``POWER_BASE[s] + (r * L + d) * 4``.
 
+A DDM frame has ``NUM_RX`` channels per chirp in place of ``NUM_VCH``, so ``P = L * NUM_RX * 4``:
+
+- After the cube writer, the sample of chirp ``c`` and receive channel ``x`` in plane ``r`` is at ``(c * NUM_RX + x) * 4`` inside the plane, as above.
+- After the Doppler engine the plane is fold-major. With ``F = L / M``, bin ``b = m * F + j`` (band ``m``, fold cell ``j``) is row ``j * M + m``, so the sample of bin ``b`` and channel ``x`` is at ``((j * M + m) * NUM_RX + x) * 4``.
+- The power map holds ``F`` cells per range bin, cell ``(r, j)`` at ``POWER_BASE[s] + (r * F + j) * 4``.
+
 The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame puts a 32-byte header followed by its 16-byte records, one after another, into the ring. Any header or record that passes the end of the ring continues at ``RING_BASE``.
 
 .. list-table:: Frame header (little-endian 32-bit words)
@@ -231,7 +251,7 @@ The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame
    * - 4
      - error flags of the frame (layout as ``ERR_STATUS[11:0]``)
    * - 5
-     - ``n_log2`` in [3:0], ``l_log2`` in [7:4], cube slot in [8], ``compress`` in [9], interference runs of the frame in [31:16] (saturating at 65,535), zero in [15:10]
+     - ``n_log2`` in [3:0], ``l_log2`` in [7:4], cube slot in [8], ``compress`` in [9], ``mimo`` in [10] (1 for DDM), ``ddm_bands`` in [13:11] (0 in a TDM frame), zero in [15:14], interference runs of the frame in [31:16] (saturating at 65,535)
    * - 6
      - total ADC saturation count of the frame, saturating at ``2^32 - 1``
    * - 7
@@ -251,7 +271,7 @@ The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame
    * - 3
      - cell power
 
-Record flags: bit 25 is set on the first record of a detection that has a second record, and bit 26 is set when the angle calculation of the detection saturated.
+Record flags: bit 25 is set on the first record of a detection that has a second record, and bit 26 is set when the angle calculation of the detection saturated. Bit 27 is the ambiguity flag of a DDM detection (see Angle), set or clear on both of its records alike, and is 0 in a TDM frame. In a DDM frame the Doppler bin is ``j + q* * F`` and the cell power is the folded power.
 
 Ring pointers
 ~~~~~~~~~~~~~
@@ -272,7 +292,7 @@ The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs
 - The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.
 - A SLVERR or DECERR response is counted in ``AXI_ERR_COUNT`` (once per erroring R beat or B response), its client, direction and burst address are logged in ``AXI_ERR_INFO`` and ``AXI_ERR_ADDR``, and the frame is flagged ``axi_error``. ``AXI_ERR_INFO.CLIENT`` is the client number of the traffic table below, the same in both directions, and ``WRITE`` is 1 for a B response. When a read and a write error arrive in the same cycle the read error is logged first and ``BREADY`` may drop for a cycle. ``RREADY`` never drops out of reset. The data of an erroring read are used as returned.
 - The useful-beat ratio of a client over an interval is the increase of its ``MEM_BEATS`` divided by the increase of its ``MEM_ACTIVE`` over that interval, so it is the share of the client's active cycles in which one of its data beats moved. The plane-read phase of a frame runs from the Doppler engine's first read request of the frame to the last R beat of its plane ``N - 1``, and the cube-write phase from the cube writer's first write request of the frame to the B response of its last cube write. The Doppler read client (3) must reach at least 80% over the plane-read phase and the cube writer (0) at least 70% over the cube-write phase.
-- Ownership of DRAM changes hands only on B responses, never through AXI ordering. The Doppler engine reads a cube slot only after its last cube write's B response, the angle engine reads plane ``r`` only after the watermark count of its slot exceeds ``r`` (the watermark count is the number of leading planes, from plane 0, whose write-back and power row have all their B responses, and the frame is Doppler-complete when it reaches ``N``), and a slot is reused only after its last snapshot data has returned.
+- Ownership of DRAM changes hands only on B responses, never through AXI ordering. The Doppler engine reads a cube slot only after its last cube write's B response, the angle engine reads plane ``r`` only after the watermark count of its slot exceeds ``r`` (the watermark count is the number of leading planes, from plane 0, whose write-back and power row have all their B responses, and the frame is Doppler-complete when it reaches ``N``; in a DDM frame it moves from ``8i`` to ``8i + 8`` once every write-back burst of planes ``8i`` to ``8i + 7`` and their eight power rows have their B responses), and a slot is reused only after its last snapshot data has returned.
 
 .. list-table:: Traffic per client
    :header-rows: 1
@@ -284,11 +304,11 @@ The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs
    * - cube writer
      - 0
      - write, ID 0
-     - 8 beats (256 bytes) per range bin and tile, at ``CUBE_BASE[s] + r * P + t * 256`` for tile ``t`` of ``64 / NUM_RX`` chirps, or of ``128 / NUM_RX`` chirps at ``r * Pc`` in a compressed frame
+     - 8 beats (256 bytes) per range bin and tile, at ``CUBE_BASE[s] + r * P + t * 256`` for tile ``t`` of ``64 / NUM_RX`` chirps, or of ``128 / NUM_RX`` chirps at ``r * Pc`` in a compressed frame, with the plane size of the frame's mode
    * - Doppler write-back
      - 1
      - write, ID 1
-     - 16-beat bursts at 512-byte steps over the contiguous plane; each power row as one burst of ``L / 8`` beats, or two 16-beat bursts for ``L = 256``; a waiting power row goes before a waiting write-back burst
+     - 16-beat bursts at 512-byte steps over the contiguous plane; each power row as one burst of ``L / 8`` beats, or two 16-beat bursts for ``L = 256``; a waiting power row goes before a waiting write-back burst. DDM: 16-beat bursts at 512-byte steps over each run of eight planes, ``8 * P`` bytes (``8 * Pc`` compressed) from ``CUBE_BASE[s] + 8i * P`` (``8i * Pc``); each power row as one burst of ``F / 8`` beats
    * - point-cloud writer
      - 2
      - write, ID 2
@@ -296,11 +316,11 @@ The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs
    * - Doppler plane fill
      - 3
      - read
-     - 16-beat bursts over the contiguous plane
+     - 16-beat bursts over the contiguous plane. DDM: 16-beat bursts at 512-byte steps over each run of eight planes, as write-back
    * - angle snapshot gather
      - 4
      - read
-     - ``NUM_VCH * 4`` bytes at ``CUBE_BASE[s] + r * P + d * NUM_VCH * 4``, or ``NUM_VCH * 2`` bytes at ``CUBE_BASE[s] + r * Pc + d * NUM_VCH * 2`` in a compressed frame
+     - ``NUM_VCH * 4`` bytes at ``CUBE_BASE[s] + r * P + d * NUM_VCH * 4``, or ``NUM_VCH * 2`` bytes at ``CUBE_BASE[s] + r * Pc + d * NUM_VCH * 2`` in a compressed frame. DDM: ``M * NUM_RX * 4`` bytes at ``CUBE_BASE[s] + r * P + j * M * NUM_RX * 4``, or ``M * NUM_RX * 2`` bytes at ``CUBE_BASE[s] + r * Pc + j * M * NUM_RX * 2`` compressed
 
 Signal processing
 -----------------
@@ -419,6 +439,12 @@ With ``tdm_en`` at 1 the Doppler output of every virtual channel ``v`` of transm
 
 The power of cell ``(r, d)`` is ``min((sum over v of U'_v[d].i^2 + U'_v[d].q^2) >> power_shift, 2^32 - 1)``, with the sum exact. The cap at ``2^32 - 1`` sets no flag, and neither does the cap of the CFAR noise estimate.
 
+In a DDM frame the transform runs per receive channel. For plane ``r`` and channel ``x``, ``u[c] = sat16(round(cube[r][c][x] * wd[c], 15))`` per component and ``U_x = fft(u, l_log2, doppler_scale)``. No TDM-MIMO correction is applied, whatever ``tdm_en`` says. Bin ``b = m * F + j`` of ``U_x`` is written to row ``j * M + m`` of the plane (see DRAM layout), and clips set ``doppler_overflow``. The power of fold cell ``(r, j)`` is
+
+``P[r][j] = min((sum over m < M, x < NUM_RX of U_x[m * F + j].i^2 + U_x[m * F + j].q^2) >> power_shift, 2^32 - 1)``
+
+with the sum exact (it fits 40 bits), so the shift and the cap are applied once, after the fold.
+
 CFAR
 ~~~~
 
@@ -434,7 +460,9 @@ The local-peak test (``cfar_peak_en``) compares ``p`` with the eight neighbours 
 
 The noise estimate carried by a detection is ``min(TD, 2^32 - 1)`` with only the Doppler test enabled, ``min(TR, 2^32 - 1)`` with only the range test, ``min(max(TD, TR), 2^32 - 1)`` with both, and 0 with neither. The local-peak test does not change it. The caps set no flag.
 
-Detections leave CFAR in range-then-Doppler order (``r`` ascending, then ``d`` ascending). The detection list keeps the first ``LIST_DEPTH`` detections of each frame and counts the rest. The count saturates at 65,535 and goes into word 3 of the frame header. A frame with at least one dropped detection has ``list_overflow`` set in word 4 of its header and in ``ERR_STATUS``.
+In a DDM frame a row has the ``F`` cells ``P[r][j]``, ``j = 0..F-1`` (8 to 64), and the tests above apply with ``j`` in place of ``d`` and every Doppler wrap, in the training sums and in the local-peak neighbours, taken mod ``F`` instead of mod ``L``. The range test and the noise estimate are unchanged.
+
+Detections leave CFAR in range-then-Doppler order (``r`` ascending, then ``d`` ascending, or ``j`` in a DDM frame). The detection list keeps the first ``LIST_DEPTH`` detections of each frame and counts the rest. The count saturates at 65,535 and goes into word 3 of the frame header. A frame with at least one dropped detection has ``list_overflow`` set in word 4 of its header and in ``ERR_STATUS``.
 
 Angle
 ~~~~~
@@ -446,6 +474,21 @@ Each row is transformed with ``fft(row, 6, az_scale)`` and reordered to natural 
 Cell ``(ke, ka)`` has scan index ``64 * ke + ka``. Its eight neighbours are taken with wrap in both axes. It is a local maximum when its ``Q`` is greater than that of every neighbour with a smaller scan index and not less than that of every neighbour with a larger one. The first peak is the local maximum with the largest ``Q``, the lowest scan index winning a tie. The second peak is the next local maximum by the same order, and is reported only if ``Q2 > (Q1 >> peak_ratio_shift)``.
 
 Each peak is refined in each axis from the spectrum values ``A = Q`` of the neighbour before, ``B = Q`` of the peak and ``C = Q`` of the neighbour after along that axis, with wrap. ``D = 2B - A - C``. The offset is 0 when ``D`` is 0, and otherwise ``sign(C - A) * floor(128 * |C - A| / D)``, which lies in [-128, 128]. The reported azimuth is ``sa * 256 + offset`` with ``sa = ka`` for ``ka < 32`` and ``ka - 64`` otherwise, and the elevation ``se * 256 + offset`` with ``se = ke`` for ``ke < 8`` and ``ke - 16`` otherwise.
+
+In a DDM frame a detection is ``(r, j)``. Its snapshot is the ``M * NUM_RX`` contiguous samples of fold cell ``j``, at ``CUBE_BASE[s] + r * P + j * M * NUM_RX * 4`` (``r * Pc + j * M * NUM_RX * 2`` compressed), and ``s[m][x]`` is the sample of row ``j * M + m``, channel ``x``. The band decision comes first:
+
+- ``B_m = sum over x of s[m][x].i^2 + s[m][x].q^2`` for ``m = 0..M-1``, exact (36 bits unsigned).
+- ``E`` is the set of empty bands of the profile (``ddm_empty_bands``).
+- ``S_q = sum over e in E of B_((e + q) mod M)`` for ``q = 0..M-1``, exact (40 bits).
+- ``q*`` is the smallest ``q`` with the minimum ``S_q``. ``S1 = S_(q*)`` and ``S2`` is the minimum of ``S_q`` over ``q != q*``.
+- The ambiguity flag is ``(S2 >> ddm_ambig_shift) <= S1``.
+
+The grid is then built as in TDM, for ``v`` ascending from 0 to ``NUM_VCH - 1`` with ``k = v / NUM_RX`` and ``x = v mod NUM_RX``:
+
+- When ``tx_enable[k]`` is 0, channel ``v`` is skipped. It writes no grid cell, leaves the valid bit of its cell as it is and counts no calibration clip.
+- Otherwise the TDM rule applies to the sample ``s[(q* + tx_band[k]) mod M][x]``, with channel map entry ``v`` and calibration ``cal[v]``, and the highest channel still wins a shared cell.
+
+Transforms, peaks, interpolation and SNR are those of TDM, with ``p`` the folded power of the cell and the noise estimate CFAR gave the detection. The record's Doppler bin is ``j + q* * F``, in 0 to ``L - 1`` and read as a signed bin over ``L`` as in TDM, and record bit 27 carries the ambiguity flag.
 
 SNR
 ~~~
@@ -491,6 +534,8 @@ The chain of a compressed frame is that of a raw frame with a codec at each DRAM
 
 Cube writes of a compressed frame are 8-beat bursts of 256 bytes, one per range bin and tile, at ``CUBE_BASE[s] + r * Pc + t * 256``, where tile ``t`` is now ``128 / NUM_RX`` chirps (eight blocks). Doppler plane reads and write-back bursts are 16 beats at 512-byte steps over the contiguous compressed plane. ``Pc`` is a multiple of 512 bytes and a frame has a whole number of compressed tiles for every build and ``L``.
 
+In a DDM frame ``Pc = L * NUM_RX * 2``, and block ``k`` of a plane holds the 16 samples that a raw plane keeps at offsets ``(16k + i) * 4``, ``i = 0..15``, in the same memory order (chirp order before the Doppler engine, fold-major after it), component ``2i`` being I of sample ``i``. A block spans ``16 / NUM_RX`` rows. The snapshot of a fold cell is ``M * NUM_RX / 16`` whole blocks.
+
 Block staging
 ~~~~~~~~~~~~~
 
@@ -530,6 +575,58 @@ We measured it with the reference model on a strong target at -6.23 dBFS in rang
      - ``make dynamic_range``
 
 Compression costs 15 dB at ``N = 128`` and 13 dB at the full profile. Detection was monotonic in the ratio over the sweep (20 to 100 dB at ``N = 128``, 30 to 80 dB at ``N = 512``): both targets were found at every ratio up to the figure and the weaker one at none above it. ``make test`` checks the RTL on a compressed pair 42 dB apart at ``N = 128``, which detects both targets in both frames, bit-true against the model.
+
+Doppler-division MIMO
+---------------------
+
+With ``mimo`` set (``mode`` in profile word 0x134, register ``MIMO``), a frame is Doppler-division MIMO (DDM). Every enabled transmitter is on in every chirp, and the transmitters are told apart in Doppler. The Doppler spectrum of ``L`` bins is divided into ``M = 2^ddm_bands`` bands of ``F = L / M`` bins, and transmitter ``k`` is given band ``tx_band[k]`` (registers ``DDM_BAND0`` and ``DDM_BAND1``, profile words 0x138 and 0x13C). Bands that no enabled transmitter uses stay empty, and their position in a detection's fold cell gives its coarse Doppler. The mode is taken with the rest of the profile at the frame start, so TDM and DDM frames may follow each other and overlap in the two slots, with or without ``compress``. With ``mimo`` clear nothing in this section applies.
+
+The transceivers must drive a DDM frame as follows:
+
+- every enabled transmitter ``k`` is on in every chirp, with an extra phase of ``2 pi tx_band[k] c / M`` on chirp ``c``, counted from 0 at the frame marker;
+- disabled transmitters are silent;
+- every chirp carries transmit slot 0 in TUSER, and the chirp period is that of the profile, one chirp per loop.
+
+A target at Doppler bin ``d = q * F + j`` then puts transmitter ``k``'s copy at bin ``(d + tx_band[k] * F) mod L``, which is fold cell ``j`` of band ``(q + tx_band[k]) mod M``. An empty band ``e`` appears at band ``(e + q) mod M``, so the sum ``S_q`` of the Angle section holds only noise at the true ``q``, and ``q*`` is that shift. The rotation rule of the profile check makes the true shift the only one whose empty bands are all free of the target.
+
+Example
+~~~~~~~
+
+``M = 16`` and transmitters 0 to 11 are enabled on bands 0 to 11, so bands 12 to 15 are empty. A single target at ``d = 90`` in a frame of ``L = 256`` gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - fold size ``F``
+     - 16
+   * - fold cell ``j`` and shift ``q``
+     - 10 and 5 (90 = 5 x 16 + 10)
+   * - bands occupied in fold cell 10
+     - 5 to 15 (transmitters 0 to 10) and 0 (transmitter 11)
+   * - bands holding noise only
+     - 1 to 4, the empty bands 12 to 15 shifted by 5
+   * - ``S_5``
+     - ``B_1 + B_2 + B_3 + B_4``, the smallest sum, so ``q* = 5``
+   * - ``S_q`` for ``q != 5``
+     - each includes at least one occupied band
+   * - channels of transmitter ``k``
+     - band ``(5 + k) mod 16``
+   * - record Doppler bin
+     - 10 + 5 x 16 = 90, velocity index 90
+
+The ambiguity flag is 0 when ``S2 >> ddm_ambig_shift`` exceeds ``S_5``, the noise of bands 1 to 4.
+
+Limits
+~~~~~~
+
+CFAR makes one detection per fold cell, and the decision assumes one target in it:
+
+- Two targets in one range bin whose Doppler bins differ by a multiple of ``F`` share a fold cell. Their bands overlap, and the decision can be wrong, with the record's Doppler and every channel taken from the wrong bands. The cell gives one detection for both targets. With targets at ``d = 90`` and ``d = 26`` (``q`` = 5 and 1) of similar power, all 16 bands carry signal and no shift leaves the empty bands free.
+- A weak target can be decided wrongly by noise in the bands it occupies.
+
+The ambiguity flag marks many of these cases, because the two smallest sums are then close. It does not mark every one of them. A band table whose empty-band mask repeats under rotation would make the decision wrong for most targets (empty bands 3, 7, 11 and 15 at ``M = 16`` give equal sums at four shifts), and the profile check refuses it.
 
 Register map
 ------------
@@ -1115,6 +1212,8 @@ Where requests meet
      - the read is issued only after the watermark count exceeds ``r``, in a later cycle
    * - two channels mapped to one grid cell
      - the higher channel wins
+   * - in a DDM frame, a channel of a disabled transmitter and an enabled channel mapped to one grid cell
+     - the enabled channel's sample stays, because the disabled channel is skipped
    * - ring writer against a write of ``RING_RD_PTR``
      - the writer sees the new value within four cycles and never writes a byte that was not free under the value it used
    * - region register write while not idle
