@@ -534,7 +534,7 @@ The chain of a compressed frame is that of a raw frame with a codec at each DRAM
 
 Cube writes of a compressed frame are 8-beat bursts of 256 bytes, one per range bin and tile, at ``CUBE_BASE[s] + r * Pc + t * 256``, where tile ``t`` is now ``128 / NUM_RX`` chirps (eight blocks). Doppler plane reads and write-back bursts are 16 beats at 512-byte steps over the contiguous compressed plane. ``Pc`` is a multiple of 512 bytes and a frame has a whole number of compressed tiles for every build and ``L``.
 
-In a DDM frame ``Pc = L * NUM_RX * 2``, and block ``k`` of a plane holds the 16 samples that a raw plane keeps at offsets ``(16k + i) * 4``, ``i = 0..15``, in the same memory order (chirp order before the Doppler engine, fold-major after it), component ``2i`` being I of sample ``i``. A block spans ``16 / NUM_RX`` rows. The snapshot of a fold cell is ``M * NUM_RX / 16`` whole blocks.
+In a DDM frame ``Pc = L * NUM_RX * 2``, and block ``k`` of a plane holds the 16 samples that a raw plane keeps at offsets ``(16k + i) * 4``, ``i = 0..15``, in the same memory order (chirp order before the Doppler engine, fold-major after it), component ``2i`` being I of sample ``i``. A block spans ``16 / NUM_RX`` rows. The snapshot of a fold cell is ``M * NUM_RX / 16`` whole blocks. A compressed plane can be smaller than 512 bytes (256 bytes at ``NUM_RX = 4`` and ``L = 32``), but a run of eight planes is always a multiple of 512 bytes.
 
 Block staging
 ~~~~~~~~~~~~~
