@@ -38,12 +38,39 @@ PROFILE_FIELDS = {
     "tdm_en": (0x12C, 0, 1),
     "tdm_step": (0x12C, 16, 16),
     "chirp_timeout": (0x130, 0, 16),
+    "mimo": (0x134, 0, 1),
+    "ddm_bands": (0x134, 4, 3),
+    "ddm_ambig_shift": (0x134, 8, 5),
+    "tx_enable": (0x134, 16, 12),
 }
 
+# tx_band[k] is nibble k of DDM_BAND0, then nibble k - 8 of DDM_BAND1
+TX_BAND_WORDS = (0x138, 0x13C)
+DDM_BAND_W = 4
+
 PROFILE_FIRST = 0x100
-PROFILE_LAST = 0x130
+PROFILE_LAST = 0x13C
 
 CFAR_CA, CFAR_GO, CFAR_SO = 0, 1, 2
+MIMO_TDM, MIMO_DDM = 0, 1
+
+# DOPPLER-DIVISION MIMO
+DDM_BANDS_MAX = 16
+DDM_RUN_PLANES = 8
+DDM_FOLD_MIN = 8
+NUM_TX = 12
+
+
+def tx_band_place(k):
+    """(register offset, lsb) of tx_band[k]."""
+    return TX_BAND_WORDS[k // 8], DDM_BAND_W * (k % 8)
+
+
+def rotate_mask(mask, shift, width):
+    """Rotate a width-bit mask left by shift."""
+    full = (1 << width) - 1
+    shift %= width
+    return ((mask << shift) | (mask >> (width - shift))) & full
 
 
 @dataclass(frozen=True)
@@ -100,6 +127,16 @@ class Profile:
     tdm_step: int = 0
     chirp_timeout: int = 0
     compress: int = 0
+    mimo: int = MIMO_TDM
+    ddm_bands: int = 0  # log2 of the band count M
+    ddm_ambig_shift: int = 0
+    tx_enable: int = 0  # bit k is transmitter k
+    tx_band: tuple = (0,) * NUM_TX
+
+    def __post_init__(self):
+        self.tx_band = tuple(int(b) for b in self.tx_band)
+        if len(self.tx_band) != NUM_TX:
+            raise ValueError(f"tx_band holds {NUM_TX} bands, got {len(self.tx_band)}")
 
     @property
     def n(self):
@@ -109,18 +146,75 @@ class Profile:
     def loops(self):
         return 1 << self.l_log2
 
+    @property
+    def ddm(self):
+        return self.mimo == MIMO_DDM
+
+    @property
+    def bands(self):
+        """M, the number of Doppler bands of a DDM frame."""
+        return 1 << self.ddm_bands
+
+    @property
+    def fold(self):
+        """F = L / M, the Doppler cells of one band."""
+        return self.loops >> self.ddm_bands
+
+    @property
+    def doppler_cells(self):
+        """Cells of one power-map row: F in a DDM frame, L in a TDM frame."""
+        return self.fold if self.ddm else self.loops
+
+    def chirps(self, build):
+        """Chirps of one frame: L in a DDM frame, L * NUM_TX in a TDM frame."""
+        return self.loops if self.ddm else self.loops * build.num_tx
+
+    def channels(self, build):
+        """Samples of one chirp row of the cube: NUM_RX in a DDM frame, NUM_VCH in a TDM frame."""
+        return build.num_rx if self.ddm else build.num_vch
+
+    def enabled(self, k):
+        return bool((self.tx_enable >> k) & 1)
+
+    def empty_bands(self):
+        """Mask of the bands below M that no enabled transmitter uses (ddm_empty_bands)."""
+        used = 0
+        for k in range(NUM_TX):
+            if self.enabled(k):
+                used |= 1 << (self.tx_band[k] & 0xF)
+        return ((1 << self.bands) - 1) & ~used
+
+    def ddm_valid(self):
+        """The DDM band rules alone: band count, fold size, bands and the rotation rule."""
+        m = self.bands
+        if not 2 <= self.ddm_bands <= 4 or self.l_log2 - self.ddm_bands < 3:
+            return False
+        bands = [self.tx_band[k] for k in range(NUM_TX) if self.enabled(k)]
+        if any(b >= m for b in bands) or len(set(bands)) != len(bands):
+            return False
+        empty = self.empty_bands()
+        if not empty:
+            return False
+        return all(rotate_mask(empty, shift, m) != empty for shift in range(1, m))
+
     def cube_bytes(self, build):
         """Bytes of one cube slot's data, half the raw size with compress set."""
-        return self.n * self.loops * build.num_vch * (2 if self.compress else 4)
+        return self.n * self.plane_bytes(build)
 
     def plane_bytes(self, build):
-        return self.loops * build.num_vch * (2 if self.compress else 4)
+        return self.loops * self.channels(build) * (2 if self.compress else 4)
+
+    def power_bytes(self):
+        return self.n * self.doppler_cells * 4
 
     def to_registers(self):
-        """Staging register words as {offset: value} for 0x100 to 0x130."""
+        """Staging register words as {offset: value} for 0x100 to 0x13C."""
         words = {offset: 0 for offset in range(PROFILE_FIRST, PROFILE_LAST + 4, 4)}
         for name, (offset, lsb, width) in PROFILE_FIELDS.items():
             words[offset] |= (int(getattr(self, name)) & ((1 << width) - 1)) << lsb
+        for k, band in enumerate(self.tx_band):
+            offset, lsb = tx_band_place(k)
+            words[offset] |= (int(band) & 0xF) << lsb
         return words
 
     @classmethod
@@ -129,14 +223,24 @@ class Profile:
         values = {}
         for name, (offset, lsb, width) in PROFILE_FIELDS.items():
             values[name] = (int(words.get(offset - PROFILE_FIRST + base, 0)) >> lsb) & ((1 << width) - 1)
-        return cls(**values)
+        bands = []
+        for k in range(NUM_TX):
+            offset, lsb = tx_band_place(k)
+            bands.append((int(words.get(offset - PROFILE_FIRST + base, 0)) >> lsb) & 0xF)
+        return cls(**values, tx_band=tuple(bands))
 
     def is_valid(self, build):
-        """The profile rule of a frame grant (regions are checked separately)."""
-        n, loops = self.n, self.loops
+        """The profile rule of a frame grant (regions are checked separately).
+
+        A DDM frame adds the band rules of ddm_valid, and its Doppler CFAR
+        window must fit in F cells instead of L.
+        """
+        n = self.n
+        if self.ddm and not self.ddm_valid():
+            return False
         return (7 <= self.n_log2 <= build.range_max.bit_length() - 1
                 and 5 <= self.l_log2 <= 8
-                and 2 * (self.cfar_gd + self.cfar_td) + 1 <= loops
+                and 2 * (self.cfar_gd + self.cfar_td) + 1 <= self.doppler_cells
                 and self.cfar_td >= 1 and self.cfar_gd <= 4 and self.cfar_td <= 16
                 and self.cfar_gr <= 4 and self.cfar_tr <= 16
                 and 2 * (self.cfar_gr + self.cfar_tr) + 1 <= n
@@ -233,7 +337,7 @@ def regions_valid(profile, build, cube_bases, cube_size, power_bases, power_size
         return False
     if ring_size % 32 or ring_size < 32 + 2 * build.list_depth * 16:
         return False
-    if profile.cube_bytes(build) > cube_size or profile.n * profile.loops * 4 > power_size:
+    if profile.cube_bytes(build) > cube_size or profile.power_bytes() > power_size:
         return False
     for i, (base, size) in enumerate(regions):
         for other, other_size in regions[i + 1:]:

@@ -981,6 +981,155 @@ def check_bfp():
     expect(np.all(np.abs(back_re - re) <= 511) and np.all(np.abs(back_im - im) <= 511), "row error bound")
 
 
+# DOPPLER-DIVISION MIMO
+
+def _ddm_profile(**changes):
+    """DDM profile at N = 128, L = 32, M = 4 (F = 8), transmitters 0 to 2 in bands 0 to 2."""
+    values = dict(n_log2=7, l_log2=5, range_scale=0x55, doppler_scale=0x15, power_shift=4, cfar_gd=1, cfar_td=2,
+                  cfar_alpha_d=800, az_scale=0x3F, el_scale=0x0, mimo=1, ddm_bands=2, ddm_ambig_shift=3,
+                  tx_enable=0b111, tx_band=(0, 1, 2) + (0,) * 9)
+    values.update(changes)
+    return Profile(**values)
+
+
+def _brute_empty(profile):
+    used = {profile.tx_band[k] for k in range(12) if profile.tx_enable >> k & 1}
+    return [m for m in range(profile.bands) if m not in used]
+
+
+def _brute_ddm_valid(profile):
+    """The DDM band rules by their text, with sets of band numbers."""
+    m = profile.bands
+    bands = [profile.tx_band[k] for k in range(12) if profile.tx_enable >> k & 1]
+    if profile.ddm_bands not in (2, 3, 4) or profile.l_log2 - profile.ddm_bands < 3:
+        return False
+    if any(b >= m for b in bands) or len(set(bands)) < len(bands):
+        return False
+    empty = set(_brute_empty(profile))
+    return bool(empty) and all({(e + s) % m for e in empty} != empty for s in range(1, m))
+
+
+def check_ddm_profile():
+    build = Build()
+    profile = _ddm_profile(ddm_ambig_shift=0x15, tx_enable=0xA05, tx_band=tuple(range(12)))
+    words = profile.to_registers()
+    expect(sorted(words) == list(range(0x100, 0x140, 4)), "profile words 0x100 to 0x13C")
+    expect(words[0x134] == 1 | 2 << 4 | 0x15 << 8 | 0xA05 << 16, f"MIMO word {words[0x134]:#x}")
+    expect(words[0x138] == 0x76543210 and words[0x13C] == 0xBA98, f"band words {words[0x138]:#x} {words[0x13C]:#x}")
+    expect(Profile.from_registers(words) == profile, "staging words back to the profile")
+    committed = {offset + 0x80: value for offset, value in words.items()}
+    expect(Profile.from_registers(committed, base=0x180) == profile, "committed words back to the profile")
+    expect(Profile().to_registers()[0x134] == 0 and Profile().mimo == 0, "reset profile is TDM")
+    expect(profile.bands == 4 and profile.fold == 8 and profile.chirps(build) == 32, "M, F and chirps")
+    expect(profile.plane_bytes(build) == 32 * 16 * 4 and profile.copy(compress=1).cube_bytes(build) == 128 * 32 * 32,
+           "DDM plane and cube bytes")
+    expect(Profile().plane_bytes(build) == 128 * 192 * 4, "TDM plane bytes unchanged")
+
+    # empty bands and the DDM rules against the set rules, random and chosen cases
+    rng = np.random.default_rng(71)
+    cases = [_ddm_profile(ddm_bands=4, tx_enable=0xFFF, tx_band=tuple(b for b in range(16) if b % 4 != 3)),
+             _ddm_profile(tx_enable=0b11, tx_band=(1, 3) + (0,) * 10),
+             _ddm_profile(tx_enable=0b11, tx_band=(0, 2) + (0,) * 10),
+             _ddm_profile(tx_enable=0, tx_band=(0,) * 12),
+             _ddm_profile(tx_enable=0b1111, tx_band=(0, 1, 2, 3) + (0,) * 8),
+             _ddm_profile(tx_enable=0b11, tx_band=(1, 1) + (0,) * 10),
+             _ddm_profile(tx_enable=0b11, tx_band=(1, 4) + (0,) * 10),
+             _ddm_profile(tx_enable=0b101, tx_band=(1, 9, 2) + (0,) * 9),
+             _ddm_profile(ddm_bands=1), _ddm_profile(ddm_bands=5), _ddm_profile(l_log2=5, ddm_bands=3),
+             _ddm_profile(l_log2=6, ddm_bands=3, cfar_gd=0, cfar_td=3)]
+    for _ in range(400):
+        bands_log2 = int(rng.integers(1, 6))
+        top = 1 << min(bands_log2, 4)
+        cases.append(_ddm_profile(l_log2=int(rng.integers(5, 9)), ddm_bands=bands_log2, cfar_gd=0, cfar_td=1,
+                                  tx_enable=int(rng.integers(0, 1 << 12)) & int(rng.integers(0, 1 << 12)),
+                                  tx_band=tuple(int(b) for b in rng.integers(0, top + (top < 16), 12))))
+    for index, case in enumerate(cases):
+        want = sum(1 << b for b in _brute_empty(case))
+        expect(case.empty_bands() == want, f"empty bands of case {index}: {case.empty_bands():#x}, want {want:#x}")
+        expect(case.is_valid(build) == _brute_ddm_valid(case), f"DDM rule of case {index}")
+    expect(cases[0].empty_bands() == 0x8888 and not cases[0].is_valid(build), "M = 16, empty {3, 7, 11, 15}")
+    expect(not cases[1].is_valid(build) and not cases[2].is_valid(build), "M = 4, empty bands {0, 2} or {1, 3}")
+    expect(cases[7].is_valid(build) and cases[11].is_valid(build), "valid DDM profiles")
+    expect(_ddm_profile(tx_enable=0b11, tx_band=(0, 1) + (0,) * 10).is_valid(build), "M = 4, empty {2, 3}")
+    expect(sum(case.is_valid(build) for case in cases) > 40, "the random cases hold valid profiles")
+
+    # CFAR window against F, and TDM ignoring the DDM fields
+    wide = _ddm_profile(l_log2=7, ddm_bands=4, cfar_gd=1, cfar_td=3)
+    expect(wide.fold == 8 and not wide.is_valid(build) and wide.copy(cfar_td=2).is_valid(build),
+           "DDM CFAR window 2 (gd + td) + 1 <= F")
+    expect(wide.copy(mimo=0).is_valid(build) and cases[3].copy(mimo=0).is_valid(build), "TDM ignores DDM fields")
+
+    # regions: N L NUM_RX 4 bytes of cube and N F 4 bytes of power
+    from .params import regions_valid
+    ddm = _ddm_profile(n_log2=10, l_log2=8, ddm_bands=2, cfar_gd=1, cfar_td=4)
+    cube = 1024 * 256 * 16 * 4
+    power = 1024 * 64 * 4
+    args = ([0, cube], cube, [2 * cube, 2 * cube + power], power, 2 * cube + 2 * power, 32 + 2 * 4096 * 16)
+    expect(regions_valid(ddm, build, *args), "DDM regions fit")
+    expect(not regions_valid(ddm, build, [0, cube], cube, [2 * cube, 2 * cube + power], power - 4096,
+                             2 * cube + 2 * power, args[-1]), "DDM power region too small")
+    expect(not regions_valid(ddm.copy(mimo=0), build, *args), "the same regions are too small for TDM")
+
+
+def _ddm_cube(rng, profile, build, level=3000):
+    shape = (profile.n, profile.loops, build.num_rx)
+    return rng.integers(-level, level + 1, shape), rng.integers(-level, level + 1, shape)
+
+
+def check_ddm_doppler():
+    build = Build(num_rx=4)
+    rng = np.random.default_rng(72)
+    for bands_log2, l_log2 in ((2, 5), (3, 6), (4, 7), (2, 8)):
+        profile = _ddm_profile(l_log2=l_log2, ddm_bands=bands_log2, doppler_scale=(1 << l_log2) - 1 & 0x55,
+                               power_shift=int(rng.integers(0, 6)))
+        m, f, loops = profile.bands, profile.fold, profile.loops
+        profile = profile.copy(n_log2=7)
+        cube_re, cube_im = _ddm_cube(rng, profile, build)
+        cube_re, cube_im = cube_re[:6], cube_im[:6]
+        window = hann_window(loops)
+        tdm_re, tdm_im, tdm_flag = stages.doppler(cube_re, cube_im, l_log2, profile.doppler_scale, window)
+        re, im, flag = stages.doppler(cube_re, cube_im, l_log2, profile.doppler_scale, window, bands=m)
+        expect(flag == tdm_flag and re.shape == cube_re.shape, "fold-major shape and flag")
+        for r in range(6):
+            for j in range(f):
+                for band in range(m):
+                    expect(np.array_equal(re[r, j * m + band], tdm_re[r, band * f + j])
+                           and np.array_equal(im[r, j * m + band], tdm_im[r, band * f + j]),
+                           f"M {m} F {f}: row {j * m + band} must hold bin {band * f + j}")
+        back = stages.natural_order(re, im, m)
+        expect(np.array_equal(back[0], tdm_re) and np.array_equal(back[1], tdm_im), "natural order inverts")
+
+        # folded power, one cell at a time with Python ints
+        power = stages.power_map(re, im, profile.power_shift, bands=m)
+        expect(power.shape == (6, f), f"power map shape {power.shape}")
+        for r in range(6):
+            for j in range(f):
+                total = sum(int(tdm_re[r, band * f + j, x]) ** 2 + int(tdm_im[r, band * f + j, x]) ** 2
+                            for band in range(m) for x in range(build.num_rx))
+                expect(power[r, j] == min(total >> profile.power_shift, (1 << 32) - 1), f"folded power ({r}, {j})")
+
+    # sum before the shift, and the cap
+    re = np.zeros((1, 32, 4), dtype=np.int64)
+    im = np.zeros_like(re)
+    re[0, 0:4, 0] = 1
+    expect(stages.power_map(re, im, 2, bands=4)[0, 0] == 1 and stages.power_map(re, im, 2)[0, 0] == 0,
+           "the fold is summed before the shift")
+    re[:] = -32768
+    im[:] = -32768
+    expect(stages.power_map(re, im, 0, bands=4)[0, 0] == (1 << 32) - 1, "folded power caps at 32 bits")
+    expect(stages.power_map(re, im, 8, bands=4)[0, 0] == (32 * 2 ** 30) >> 8, "40-bit sum kept before the shift")
+
+    # a tone per transmitter band lands in its band
+    profile = _ddm_profile()
+    c = np.arange(32)
+    tone = sum(4000 * np.exp(2j * np.pi * (3 + b * 8) * c / 32) for b in (0, 2))
+    cube_re = np.round(tone.real).astype(np.int64)[None, :, None].repeat(4, axis=2)
+    cube_im = np.round(tone.imag).astype(np.int64)[None, :, None].repeat(4, axis=2)
+    re, im, _ = stages.doppler(cube_re, cube_im, 5, 0x1F, np.full(32, 32768), bands=4)
+    loud = sorted(int(row) for row in np.argwhere(np.abs(re[0, :, 0]) + np.abs(im[0, :, 0]) > 1000).ravel())
+    expect(loud == [3 * 4 + 0, 3 * 4 + 2], f"tones at bins 3 and 19 in rows {loud}")
+
+
 def run_all(quick=False):
     """Run every check, print one line each, return 0 when all pass."""
     checks = [
@@ -1009,6 +1158,8 @@ def run_all(quick=False):
         ("compressed chain", check_compressed_chain),
         ("repair through an aborted frame", check_abort_repair),
         ("float64 figures", lambda: check_figures(quick)),
+        ("DDM profile and registers", check_ddm_profile),
+        ("DDM Doppler and folded power", check_ddm_doppler),
     ]
     failed = 0
     for name, check in checks:

@@ -139,11 +139,42 @@ def cube_address(r, loop, v, loops, num_vch):
 
 # DOPPLER AND POWER
 
-def doppler(cube_re, cube_im, l_log2, doppler_scale, window):
-    """Doppler window and transform along the loop axis of a cube.
+def bands_of(profile):
+    """M for a DDM profile, None for a TDM one, as the bands argument of the Doppler stages."""
+    return profile.bands if profile.ddm else None
 
-    Returns (re, im, overflow) with Doppler bin d, natural order, in place of
-    loop d, and overflow true when a window product or the transform clipped.
+
+def fold_major(re, im, bands):
+    """Natural Doppler bins on axis 1 to fold-major rows: bin m * F + j goes to row j * M + m."""
+    def turn(x):
+        x = np.asarray(x)
+        shape = x.shape
+        folded = x.reshape(shape[:1] + (bands, shape[1] // bands) + shape[2:])
+        return np.swapaxes(folded, 1, 2).reshape(shape)
+
+    return turn(re), turn(im)
+
+
+def natural_order(re, im, bands):
+    """Fold-major rows on axis 1 back to natural Doppler bins (the inverse of fold_major)."""
+    def turn(x):
+        x = np.asarray(x)
+        shape = x.shape
+        folded = x.reshape(shape[:1] + (shape[1] // bands, bands) + shape[2:])
+        return np.swapaxes(folded, 1, 2).reshape(shape)
+
+    return turn(re), turn(im)
+
+
+def doppler(cube_re, cube_im, l_log2, doppler_scale, window, bands=None):
+    """Doppler window and transform along axis 1 of a cube.
+
+    TDM (bands None): the cube is (range, loop, vch) and the result
+    (range, Doppler bin, vch), bin d in natural order in place of loop d.
+    DDM (bands = M): the cube is (range, chirp, rx) and the result
+    (range, row, rx) in fold-major order, row j * M + m holding bin m * F + j,
+    which is the order of the plane in DRAM. Returns (re, im, overflow), with
+    overflow true when a window product or the transform clipped.
     """
     loops = 1 << l_log2
     w = np.asarray(window, dtype=np.int64)[:loops][None, :, None]
@@ -155,7 +186,10 @@ def doppler(cube_re, cube_im, l_log2, doppler_scale, window):
     u_im = np.moveaxis(u_im, 1, -1)
     out_re, out_im, c2 = fft_natural(u_re, u_im, l_log2, doppler_scale)
     overflow = bool(np.any(c0 | c1) or np.any(c2))
-    return np.moveaxis(out_re, -1, 1), np.moveaxis(out_im, -1, 1), overflow
+    out_re, out_im = np.moveaxis(out_re, -1, 1), np.moveaxis(out_im, -1, 1)
+    if bands is not None:
+        out_re, out_im = fold_major(out_re, out_im, bands)
+    return out_re, out_im, overflow
 
 
 def tdm_indices(l_log2, num_tx, num_rx, tdm_step):
@@ -177,9 +211,22 @@ def tdm_correct(dop_re, dop_im, profile, num_tx, num_rx):
     return re, im, bool(np.any(clipped))
 
 
-def power_map(dop_re, dop_im, power_shift):
-    """Channel-summed power per (range, Doppler) cell, 32-bit saturated."""
-    total = (dop_re * dop_re + dop_im * dop_im).sum(axis=-1)
+def power_map(dop_re, dop_im, power_shift, bands=None):
+    """Channel-summed power, 32-bit saturated.
+
+    TDM (bands None): (range, Doppler bin) from a (range, Doppler bin, vch)
+    cube. DDM (bands = M): (range, fold cell j) from a fold-major
+    (range, row, rx) cube, the M rows j * M to j * M + M - 1 of every
+    channel summed exactly before the one shift and cap.
+    """
+    dop_re = np.asarray(dop_re, dtype=np.int64)
+    dop_im = np.asarray(dop_im, dtype=np.int64)
+    energy = dop_re * dop_re + dop_im * dop_im
+    if bands is None:
+        total = energy.sum(axis=-1)
+    else:
+        shape = energy.shape
+        total = energy.reshape(shape[:1] + (shape[1] // bands, bands * shape[2])).sum(axis=-1)
     return np.minimum(total >> power_shift, U32_MAX)
 
 
