@@ -1130,6 +1130,53 @@ def check_ddm_doppler():
     expect(loud == [3 * 4 + 0, 3 * 4 + 2], f"tones at bins 3 and 19 in rows {loud}")
 
 
+def check_ddm_cfar():
+    build = Build()
+    rng = np.random.default_rng(73)
+
+    # rows of F cells wrap mod F, against the brute-force rule on the same row length
+    for index in range(12):
+        l_log2, bands_log2 = ((5, 2), (6, 3), (7, 3), (8, 2))[index % 4]
+        f = 1 << (l_log2 - bands_log2)
+        guard = int(rng.integers(0, min(4, (f - 3) // 2) + 1))
+        train = int(rng.integers(1, min(16, (f - 1) // 2 - guard) + 1))
+        tr = int(rng.integers(1, 9))
+        profile = _ddm_profile(l_log2=l_log2, ddm_bands=bands_log2, cfar_doppler_en=1, cfar_range_en=index % 2,
+                               cfar_peak_en=(index // 2) % 2, cfar_mode=index % 3, cfar_gd=guard, cfar_td=train,
+                               cfar_tr=tr, cfar_os_k=int(rng.integers(1, 2 * tr + 1)),
+                               cfar_alpha_d=int(rng.integers(0, 1 << 10)), cfar_alpha_r=int(rng.integers(0, 1 << 10)))
+        expect(profile.is_valid(build), f"DDM CFAR profile {index} not valid")
+        power = rng.integers(0, 1 << int(rng.integers(2, 33)), (profile.n, f))
+        if index % 3 == 0:
+            power = rng.integers(0, 3, (profile.n, f))
+        detected, noise, _ = stages.cfar(power, profile)
+        want_detected, want_noise = _brute_cfar(power, profile)
+        bad = np.argwhere((detected != want_detected) | (noise != want_noise))
+        expect(len(bad) == 0, f"DDM CFAR case {index} (F {f}): cell {bad[:1].tolist()} differs")
+
+    # training cells across the wrap of an 8-cell row, by hand
+    profile = _ddm_profile(cfar_gd=1, cfar_td=2, cfar_alpha_d=256)
+    power = np.zeros((128, 8), dtype=np.int64)
+    power[5] = [1000, 0, 1, 2, 0, 3, 5, 7]
+    threshold = stages.cfar(power, profile)[2].doppler_threshold
+    expect(threshold[5, 0] == 5 + 3 + 1 + 2 and threshold[5, 7] == 3 + 0 + 0 + 1, f"wrap mod 8 {threshold[5]}")
+
+    # local peak across the wrap: a plateau over cells 6, 7, 0 and 1 passes its first cell on each side
+    profile = _ddm_profile(cfar_doppler_en=0, cfar_peak_en=1)
+    power = np.zeros((128, 8), dtype=np.int64)
+    power[40, [6, 7, 0, 1]] = 9
+    cells = [tuple(int(i) for i in c) for c in np.argwhere(stages.cfar(power, profile)[0] & (power > 0))]
+    expect(cells == [(40, 0), (40, 6)], f"plateau across the wrap of 8 cells {cells}")
+
+    # the list carries (r, j) in range-then-j order
+    power = rng.integers(0, 1 << 16, (128, 8))
+    detected, noise, _ = stages.cfar(power, _ddm_profile(cfar_alpha_d=100))
+    kept, _ = stages.detection_list(detected, power, noise, 4096)
+    cells = [(det.range_bin, det.doppler_bin) for det in kept]
+    expect(cells == sorted(cells) and all(0 <= j < 8 for _, j in cells) and len(cells) == detected.sum(),
+           "detections in range-then-j order")
+
+
 def run_all(quick=False):
     """Run every check, print one line each, return 0 when all pass."""
     checks = [
@@ -1160,6 +1207,7 @@ def run_all(quick=False):
         ("float64 figures", lambda: check_figures(quick)),
         ("DDM profile and registers", check_ddm_profile),
         ("DDM Doppler and folded power", check_ddm_doppler),
+        ("DDM CFAR on rows of F cells", check_ddm_cfar),
     ]
     failed = 0
     for name, check in checks:
