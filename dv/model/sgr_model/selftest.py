@@ -1177,6 +1177,127 @@ def check_ddm_cfar():
            "detections in range-then-j order")
 
 
+def _brute_decide(band_power, empty, m, ambig_shift):
+    """q*, S1, S2 and the flag by rotating the empty set over the band powers."""
+    sums = []
+    for q in range(m):
+        sums.append(sum(band_power[b] for b in range(m) if (b - q) % m in empty))
+    order = sorted(range(m), key=lambda q: (sums[q], q))
+    best, second = sums[order[0]], sums[order[1]]
+    return order[0], sums, (second >> ambig_shift) <= best
+
+
+def _ddm_target_cube(profile, build, targets, noise=0.0, seed=1):
+    """Float cube (range bin 0 only, chirp, rx) of Doppler tones, each transmitter in its band."""
+    rng = np.random.default_rng(seed)
+    c = np.arange(profile.loops)[:, None]
+    x = np.arange(build.num_rx)[None, :]
+    cube = np.zeros((profile.loops, build.num_rx), dtype=np.complex128)
+    for doppler_bin, amplitude in targets:
+        for k in range(12):
+            if profile.enabled(k):
+                phase = doppler_bin * c / profile.loops + profile.tx_band[k] * c / profile.bands + 0.07 * (k + x)
+                cube += amplitude * np.exp(2j * np.pi * phase)
+    cube += noise * (rng.standard_normal(cube.shape) + 1j * rng.standard_normal(cube.shape))
+    return np.round(cube.real).astype(np.int64)[None], np.round(cube.imag).astype(np.int64)[None]
+
+
+def check_ddm_angle():
+    build = Build(num_rx=4)
+    rng = np.random.default_rng(74)
+
+    # band powers, S_q, q* and flag against the rotation form
+    for trial in range(60):
+        bands_log2 = int(rng.integers(2, 5))
+        m = 1 << bands_log2
+        order = rng.permutation(m)[:int(rng.integers(1, min(12, m - 1) + 1))]
+        profile = _ddm_profile(l_log2=7, ddm_bands=bands_log2, ddm_ambig_shift=int(rng.integers(0, 32)),
+                               tx_enable=(1 << len(order)) - 1, tx_band=tuple(int(b) for b in order) + (0,) * (12 - len(order)))
+        level = 1 << int(rng.integers(0, 16))
+        snap_re = rng.integers(-level, level, m * 4)
+        snap_im = rng.integers(-level, level, m * 4)
+        if trial % 5 == 0:
+            snap_re[:] = snap_im[:] = 0  # every S_q equal, q* is 0
+        if trial % 7 == 0:
+            snap_re[:] = snap_im[:] = -32768  # 36-bit band powers
+        gather = stages.ddm_decide(snap_re, snap_im, profile, 4)
+        band_power = [sum(int(snap_re[b * 4 + x]) ** 2 + int(snap_im[b * 4 + x]) ** 2 for x in range(4))
+                      for b in range(m)]
+        empty = set(range(m)) - set(int(b) for b in order)
+        shift, sums, ambiguous = _brute_decide(band_power, empty, m, profile.ddm_ambig_shift)
+        expect(gather.band_power == band_power and gather.sums == sums, f"band powers and S_q, trial {trial}")
+        expect(gather.shift == shift and gather.ambiguous == ambiguous, f"q* and flag, trial {trial}")
+    flat = stages.ddm_decide(np.zeros(16), np.zeros(16), _ddm_profile(), 4)
+    expect(flat.shift == 0 and flat.ambiguous, "an empty snapshot decides q* = 0 and is ambiguous")
+
+    # one target's copies land in bands (q* + b_k) mod M, and q* gives back its Doppler bin
+    profile = _ddm_profile(tx_enable=0b1011, tx_band=(0, 1, 9, 2) + (0,) * 8, doppler_scale=0x1F, ddm_ambig_shift=4)
+    expect(profile.is_valid(Build()), "target profile valid")
+    window = np.full(32, 32768)
+    for doppler_bin in (0, 3, 9, 13, 22, 31):
+        cube_re, cube_im = _ddm_target_cube(profile, build, [(doppler_bin, 700.0)], noise=2.0, seed=doppler_bin)
+        re, im, _ = stages.doppler(cube_re, cube_im, 5, 0x1F, window, bands=4)
+        j, q = doppler_bin % 8, doppler_bin // 8
+        snap_re, snap_im = re[0, j * 4:j * 4 + 4].reshape(-1), im[0, j * 4:j * 4 + 4].reshape(-1)
+        gather = stages.ddm_decide(snap_re, snap_im, profile, 4)
+        loud = sorted(b for b in range(4) if gather.band_power[b] > max(gather.band_power) // 16)
+        expect(loud == sorted((q + b) % 4 for b in (0, 1, 2)), f"bin {doppler_bin}: copies in bands {loud}")
+        expect(gather.shift == q and not gather.ambiguous, f"bin {doppler_bin}: q* {gather.shift}, want {q}")
+
+    # the walk: band (q* + b_k) mod M per transmitter, disabled transmitters skipped
+    profile = _ddm_profile(tx_enable=0b1011, tx_band=(2, 0, 0, 1) + (0,) * 8)
+    expect(profile.empty_bands() == 0b1000, "empty band 3")
+    chan_map = np.array([map_entry(0, v % 16 if v < 32 else v % 4) for v in range(48)])
+    cal_re = rng.integers(-16384, 16385, 48)
+    cal_im = rng.integers(-16384, 16385, 48)
+    cal_re[4:8], cal_im[4:8] = 16384, 0
+    cal_re[8:12], cal_im[8:12] = 32767, 32767  # clips on any loud sample
+    snap_re = rng.integers(-3000, 3000, (3, 16))
+    snap_im = rng.integers(-3000, 3000, (3, 16))
+    for i in range(3):
+        quiet = (3 + i) % 4 * 4
+        snap_re[i, quiet:quiet + 4] = snap_im[i, quiet:quiet + 4] = 0
+    snap_re[2, 8:12], snap_im[2, 8:12] = 32767, 0  # band 2 at q* = 2 is read by transmitter 1 and disabled 2
+    results = stages.angle_ddm(snap_re, snap_im, cal_re, cal_im, chan_map, profile, 4, keep_spectra=True)
+    for i, result in enumerate(results):
+        expect(result.gather.shift == i and result.doppler_offset == 8 * i, f"snapshot {i}: q* {result.gather.shift}")
+        grid = {}
+        clipped = False
+        for v in range(48):
+            k, x = divmod(v, 4)
+            if not profile.tx_enable >> k & 1:
+                continue
+            band = (i + profile.tx_band[k]) % 4
+            value = fixed.cmul(int(snap_re[i, band * 4 + x]), int(snap_im[i, band * 4 + x]), int(cal_re[v]),
+                               int(cal_im[v]), 14)
+            grid[chan_map[v] & 0x3F] = value[:2]
+            clipped |= value[2]
+        for column in range(64):
+            want = grid.get(column, (0, 0))
+            expect((result.grid_re[0, column], result.grid_im[0, column]) == want, f"snapshot {i} column {column}")
+        expect(not result.grid_re[1:].any() and result.overflow == clipped, f"snapshot {i} grid rows and overflow")
+    # transmitter 3 (channels 12 to 15) shares columns with 2 (8 to 11, disabled), which would win in TDM
+    expect(results[0].grid_re[0, 0] != 0 and not results[2].overflow, "disabled channel left the cell alone")
+    tdm = stages.angle(stages.ddm_channels(snap_re[0], snap_im[0], profile.copy(tx_enable=0xF), 4, 0)[0][None],
+                       stages.ddm_channels(snap_re[0], snap_im[0], profile.copy(tx_enable=0xF), 4, 0)[1][None],
+                       cal_re, cal_im, chan_map, profile, keep_spectra=True)[0]
+    expect(tdm.grid_re[0, 0] != results[0].grid_re[0, 0], "with every channel walked the higher one wins")
+
+    # records and header
+    det = stages.Detection(77, 5, 1 << 20, 1 << 10)
+    result = stages.AngleResult([stages.Peak(0, 0, 9, 10, 0), stages.Peak(1, 1, 8, 7, 0)], False, 3 * 8, True)
+    words = stages.records([det], [result])
+    expect(words[0][0] == 77 | 29 << 16 | stages.FLAG_HAS_SECOND | stages.FLAG_AMBIGUOUS
+           and words[1][0] == 77 | 29 << 16 | 1 << 24 | stages.FLAG_AMBIGUOUS, f"DDM records {words}")
+    expect(stages.FLAG_AMBIGUOUS == 1 << 27, "flag bit 27")
+    head = stages.header(1, 0, 0, 0, 0, _ddm_profile(ddm_bands=3, compress=1), 0, 1)
+    expect(head[5] == 7 | 5 << 4 | 1 << 8 | 1 << 9 | 1 << 10 | 3 << 11, f"DDM header word 5 {head[5]:#x}")
+    tdm_head = stages.header(1, 0, 0, 0, 0, _ddm_profile(ddm_bands=3, mimo=0), 0)
+    expect(tdm_head[5] == 7 | 5 << 4, f"TDM header word 5 {tdm_head[5]:#x}")
+    offset = stages.snapshot_offset(_ddm_profile(ddm_bands=3, l_log2=6), build, 3, 5)
+    expect(offset == (3 * 64 * 4 * 4 + 5 * 8 * 4 * 4, 8 * 4 * 4), f"snapshot offset {offset}")
+
+
 def run_all(quick=False):
     """Run every check, print one line each, return 0 when all pass."""
     checks = [
@@ -1208,6 +1329,7 @@ def run_all(quick=False):
         ("DDM profile and registers", check_ddm_profile),
         ("DDM Doppler and folded power", check_ddm_doppler),
         ("DDM CFAR on rows of F cells", check_ddm_cfar),
+        ("DDM gather, band decision and walk", check_ddm_angle),
     ]
     failed = 0
     for name, check in checks:

@@ -34,6 +34,7 @@ HEADER_BYTES = 32
 RECORD_BYTES = 16
 FLAG_HAS_SECOND = 1 << 25
 FLAG_ANGLE_OVERFLOW = 1 << 26
+FLAG_AMBIGUOUS = 1 << 27
 
 
 def error_mask(*names):
@@ -286,6 +287,9 @@ class Peak:
 class AngleResult:
     peaks: list = field(default_factory=list)
     overflow: bool = False
+    doppler_offset: int = 0  # q* F in a DDM frame, added to the record's Doppler bin
+    ambiguous: bool = False  # DDM ambiguity flag
+    gather: object = None  # DdmGather of the detection in a DDM frame
 
 
 def angle_grid(snap_re, snap_im, cal_re, cal_im, chan_map):
@@ -391,6 +395,106 @@ def angle(snap_re, snap_im, cal_re, cal_im, chan_map, profile, keep_spectra=Fals
     return results
 
 
+# DDM GATHER AND WALK
+
+@dataclass
+class DdmGather:
+    """Band decision of one DDM detection, all sums exact."""
+
+    band_power: list  # B_m, m = 0..M-1
+    sums: list  # S_q, q = 0..M-1
+    shift: int  # q*
+    best: int  # S1
+    second: int  # S2
+    ambiguous: bool
+
+
+def snapshot_offset(profile, build, r, cell):
+    """Byte offset of the snapshot of detection (r, cell) from the cube base, and its length in bytes.
+
+    TDM: NUM_VCH samples of Doppler row cell. DDM: M * NUM_RX samples of
+    rows cell * M to cell * M + M - 1. Half the bytes in a compressed frame.
+    """
+    sample = 2 if profile.compress else 4
+    plane = profile.plane_bytes(build)
+    if profile.ddm:
+        length = profile.bands * build.num_rx * sample
+    else:
+        length = build.num_vch * sample
+    return r * plane + cell * length, length
+
+
+def ddm_decide(snap_re, snap_im, profile, num_rx):
+    """Band powers, S_q, q* and the ambiguity flag of one DDM snapshot.
+
+    The snapshot holds M * NUM_RX samples in memory order, sample m * NUM_RX + x
+    being row j * M + m, channel x.
+    """
+    m = profile.bands
+    re = np.asarray(snap_re, dtype=np.int64).reshape(m, num_rx)
+    im = np.asarray(snap_im, dtype=np.int64).reshape(m, num_rx)
+    band_power = [int(x) for x in (re * re + im * im).sum(axis=1)]
+    empty = [e for e in range(m) if profile.empty_bands() >> e & 1]
+    sums = [sum(band_power[(e + q) % m] for e in empty) for q in range(m)]
+    best = min(sums)
+    shift = sums.index(best)
+    second = min(value for q, value in enumerate(sums) if q != shift)
+    ambiguous = (second >> profile.ddm_ambig_shift) <= best
+    return DdmGather(band_power, sums, shift, best, second, ambiguous)
+
+
+def ddm_channels(snap_re, snap_im, profile, num_rx, shift):
+    """Virtual-channel snapshot of the walk: channel v = k * NUM_RX + x takes band (q* + tx_band[k]) mod M.
+
+    Channels of disabled transmitters are zero here and skipped by the map of ddm_map.
+    """
+    m = profile.bands
+    re = np.asarray(snap_re, dtype=np.int64).reshape(m, num_rx)
+    im = np.asarray(snap_im, dtype=np.int64).reshape(m, num_rx)
+    out_re = np.zeros(len(profile.tx_band) * num_rx, dtype=np.int64)
+    out_im = np.zeros_like(out_re)
+    for k, band in enumerate(profile.tx_band):
+        if profile.enabled(k):
+            row = (shift + band) % m
+            out_re[k * num_rx:(k + 1) * num_rx] = re[row]
+            out_im[k * num_rx:(k + 1) * num_rx] = im[row]
+    return out_re, out_im
+
+
+def ddm_map(chan_map, profile, num_rx):
+    """Channel map with the entries of disabled transmitters marked not valid.
+
+    A skipped channel writes no grid cell and counts no calibration clip,
+    which is what an entry without its valid bit does.
+    """
+    out = np.array(chan_map, dtype=np.int64)
+    for v in range(len(out)):
+        if not profile.enabled(v // num_rx):
+            out[v] &= 0x7FFF
+    return out
+
+
+def angle_ddm(snap_re, snap_im, cal_re, cal_im, chan_map, profile, num_rx, keep_spectra=False):
+    """Angle estimate of each DDM snapshot row (M * NUM_RX samples). Returns a list of AngleResult.
+
+    Each result carries its DdmGather, q* F as doppler_offset and the ambiguity flag.
+    """
+    snap_re = np.atleast_2d(np.asarray(snap_re, dtype=np.int64))
+    snap_im = np.atleast_2d(np.asarray(snap_im, dtype=np.int64))
+    count = snap_re.shape[0]
+    gathers = [ddm_decide(snap_re[i], snap_im[i], profile, num_rx) for i in range(count)]
+    virtual = [ddm_channels(snap_re[i], snap_im[i], profile, num_rx, gathers[i].shift) for i in range(count)]
+    width = len(profile.tx_band) * num_rx
+    v_re = np.array([v[0] for v in virtual], dtype=np.int64).reshape(count, width)
+    v_im = np.array([v[1] for v in virtual], dtype=np.int64).reshape(count, width)
+    results = angle(v_re, v_im, cal_re, cal_im, ddm_map(chan_map, profile, num_rx), profile, keep_spectra)
+    for result, gather in zip(results, gathers):
+        result.gather = gather
+        result.doppler_offset = gather.shift * profile.fold
+        result.ambiguous = gather.ambiguous
+    return results
+
+
 # SNR AND RECORDS
 
 def lg(x):
@@ -407,7 +511,11 @@ def snr(power, noise):
 
 
 def records(detections, angles):
-    """Point-cloud records as lists of four 32-bit words, in ring order."""
+    """Point-cloud records as lists of four 32-bit words, in ring order.
+
+    In a DDM frame the Doppler bin field is j + q* F and word 0 bit 27 is the
+    ambiguity flag, both from the AngleResult.
+    """
     out = []
     for det, result in zip(detections, angles):
         value = snr(det.power, det.noise)
@@ -417,7 +525,10 @@ def records(detections, angles):
                 flags |= FLAG_HAS_SECOND
             if result.overflow:
                 flags |= FLAG_ANGLE_OVERFLOW
-            word0 = (det.range_bin & 0x3FF) | (det.doppler_bin & 0xFF) << 16 | index << 24 | flags
+            if result.ambiguous:
+                flags |= FLAG_AMBIGUOUS
+            doppler_bin = det.doppler_bin + result.doppler_offset
+            word0 = (det.range_bin & 0x3FF) | (doppler_bin & 0xFF) << 16 | index << 24 | flags
             word1 = (peak.azimuth & 0xFFFF) | (peak.elevation & 0xFFFF) << 16
             out.append([word0, word1, value & 0xFFFF, det.power & U32_MAX])
     return out
@@ -427,6 +538,8 @@ def header(frame_number, record_count, kept, dropped, errors, profile, adc_total
     """Frame header as eight 32-bit words."""
     word5 = ((profile.n_log2 & 0xF) | (profile.l_log2 & 0xF) << 4 | (slot & 1) << 8 | (profile.compress & 1) << 9
              | min(repair_runs, 0xFFFF) << 16)
+    if profile.ddm:
+        word5 |= 1 << 10 | (profile.ddm_bands & 7) << 11
     return [frame_number & 0xFFFF, record_count, kept, dropped, errors & 0xFFF, word5, min(adc_total, U32_MAX),
             HEADER_MAGIC]
 
