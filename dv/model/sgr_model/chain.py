@@ -21,9 +21,9 @@ class FrameResult:
     dc: tuple = None  # (re, im), shape (chirp, rx)
     windowed: tuple = None  # (re, im), shape (chirp, rx, sample)
     range_bins: tuple = None  # (re, im), shape (chirp, rx, bin), natural order
-    range_cube: tuple = None  # (re, im), shape (range, loop, vch)
-    doppler_cube: tuple = None  # (re, im), shape (range, Doppler bin, vch)
-    power: np.ndarray = None  # (range, Doppler bin)
+    range_cube: tuple = None  # (re, im), shape (range, loop, vch), DDM (range, chirp, rx)
+    doppler_cube: tuple = None  # (re, im), shape (range, Doppler bin, vch), DDM (range, fold-major row, rx)
+    power: np.ndarray = None  # (range, Doppler bin), DDM (range, fold cell)
     detected: np.ndarray = None
     noise: np.ndarray = None
     cfar: object = None  # CfarResult with every test's thresholds
@@ -37,9 +37,9 @@ class FrameResult:
     slot: int = 0
     repair: object = None  # FrameRepair: gains, zeroed samples and counts
     tdm_overflow: bool = False
-    range_blocks: np.ndarray = None  # compressed range cube, uint8 (range, loop, vch / 16, 32)
+    range_blocks: np.ndarray = None  # compressed range cube, uint8 (range, loop, vch / 16, 32), DDM (range, block, 32)
     doppler_input: tuple = None  # (re, im) the Doppler engine reads, decoded when compressed
-    doppler_blocks: np.ndarray = None  # compressed Doppler cube, uint8 (range, Doppler bin, vch / 16, 32)
+    doppler_blocks: np.ndarray = None  # compressed Doppler cube, uint8 (range, Doppler bin, vch / 16, 32), as above
     range_clips: int = 0  # mantissas clipped by the cube writer's encoder
     doppler_clips: int = 0  # mantissas clipped by the Doppler engine's encoder
 
@@ -67,7 +67,8 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     """Run one frame of ADC samples through the bit-true chain.
 
     samples_re, samples_im: (L * NUM_TX, NUM_RX, N) ints, chirp c of loop
-    c // NUM_TX, after ingress framing and zero fill. profile: Profile of the
+    c // NUM_TX, after ingress framing and zero fill, or (L, NUM_RX, N) in a
+    DDM frame, one chirp per loop. profile: Profile of the
     frame. tables: Tables (the profile selects the banks). ingress_errors:
     flag word from framing (chirp_short, chirp_long, slot_error,
     excess_chirps). extra_errors: flags the model cannot know (axi_error,
@@ -78,12 +79,14 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     cube_reads: for a compressed frame, a function (stage, blocks) returning
     the blocks as the reader finds them in DRAM, stage being "range" for the
     Doppler engine's plane reads and "doppler" for the angle engine's
-    snapshot reads. It lets a test model a cube altered in DRAM.
+    snapshot reads. It lets a test model a cube altered in DRAM. A DDM
+    frame's blocks are (range, block, 32), 16 consecutive samples of the
+    plane each.
     """
     build = build or tables.build
     samples_re = np.asarray(samples_re, dtype=np.int64)
     samples_im = np.asarray(samples_im, dtype=np.int64)
-    expected = (profile.loops * build.num_tx, build.num_rx, profile.n)
+    expected = (profile.chirps(build), build.num_rx, profile.n)
     if samples_re.shape != expected:
         raise ValueError(f"samples shaped {samples_re.shape}, expected {expected}")
     result = FrameResult(profile=profile, build=build, frame_number=frame_number & 0xFFFF)
@@ -112,33 +115,35 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     result.range_overflow = np.any(dc_overflow | fft_overflow, axis=-1)
     if np.any(result.range_overflow):
         errors |= stages.error_mask("range_overflow")
-    result.range_cube = stages.range_cube(b_re, b_im, build.num_tx)
+    result.range_cube = stages.range_cube(b_re, b_im, 1 if profile.ddm else build.num_tx)
     result.doppler_input = result.range_cube
 
     # cube writer encoder and Doppler fill decoder
     reads = cube_reads or (lambda stage, blocks: blocks)
     if profile.compress:
-        result.range_blocks, clips = bfp.encode_cube(*result.range_cube)
+        result.range_blocks, clips = _encode(*result.range_cube, profile)
         result.range_clips = int(np.sum(clips))
         if result.range_clips:
             errors |= stages.error_mask("range_overflow")
         in_re, in_im, format_error = bfp.decode_cube(reads("range", result.range_blocks))
-        result.doppler_input = (in_re, in_im)
+        result.doppler_input = (in_re.reshape(result.range_cube[0].shape), in_im.reshape(result.range_cube[0].shape))
         if np.any(format_error):
             errors |= stages.error_mask("cube_format")
 
     # Doppler and power
+    bands = stages.bands_of(profile)
     d_re, d_im, doppler_overflow = stages.doppler(*result.doppler_input, profile.l_log2, profile.doppler_scale,
-                                                  tables.doppler_window[profile.dwin_bank])
-    d_re, d_im, result.tdm_overflow = stages.tdm_correct(d_re, d_im, profile, build.num_tx, build.num_rx)
+                                                  tables.doppler_window[profile.dwin_bank], bands)
+    if not profile.ddm:
+        d_re, d_im, result.tdm_overflow = stages.tdm_correct(d_re, d_im, profile, build.num_tx, build.num_rx)
     result.doppler_cube = (d_re, d_im)
     if doppler_overflow or result.tdm_overflow:
         errors |= stages.error_mask("doppler_overflow")
-    result.power = stages.power_map(d_re, d_im, profile.power_shift)
+    result.power = stages.power_map(d_re, d_im, profile.power_shift, bands)
 
     # Doppler write-back encoder
     if profile.compress:
-        result.doppler_blocks, clips = bfp.encode_cube(d_re, d_im)
+        result.doppler_blocks, clips = _encode(d_re, d_im, profile)
         result.doppler_clips = int(np.sum(clips))
         if result.doppler_clips:
             errors |= stages.error_mask("doppler_overflow")
@@ -151,6 +156,14 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
         errors |= stages.error_mask("list_overflow")
 
     # angle
+    if profile.ddm:
+        result.angles, format_error = _angle_ddm(result, tables, reads, keep_spectra)
+        if format_error:
+            errors |= stages.error_mask("cube_format")
+        if any(a.overflow for a in result.angles):
+            errors |= stages.error_mask("angle_overflow")
+        return _finish(result, errors, frame_number, adc_total, slot)
+
     rows = [det.range_bin for det in result.detections]
     cols = [det.doppler_bin for det in result.detections]
     if profile.compress:
@@ -167,13 +180,52 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
                                  tables.chan_map[profile.map_bank], profile, keep_spectra)
     if any(a.overflow for a in result.angles):
         errors |= stages.error_mask("angle_overflow")
+    return _finish(result, errors, frame_number, adc_total, slot)
 
-    # records and header
+
+def _finish(result, errors, frame_number, adc_total, slot):
+    """Records and header."""
     result.records = stages.records(result.detections, result.angles)
     result.errors = errors
     result.header = stages.header(frame_number, len(result.records), len(result.detections), result.dropped,
-                                  errors, profile, adc_total, slot, result.repair.runs)
+                                  errors, result.profile, adc_total, slot, result.repair.runs)
     return result
+
+
+def _encode(re, im, profile):
+    """Compressed cube: blocks of 16 channels of a row, or in a DDM frame 16 consecutive samples of a plane."""
+    if profile.ddm:
+        re = np.asarray(re).reshape(re.shape[0], -1)
+        im = np.asarray(im).reshape(im.shape[0], -1)
+    return bfp.encode_cube(re, im)
+
+
+def _angle_ddm(result, tables, reads, keep_spectra):
+    """Gather of the M rows of each detection's fold cell and the DDM angle stage.
+
+    Returns (angles, format_error).
+    """
+    profile, build = result.profile, result.build
+    samples = profile.bands * build.num_rx
+    format_error = False
+    snap_re = np.zeros((len(result.detections), samples), dtype=np.int64)
+    snap_im = np.zeros_like(snap_re)
+    if profile.compress:
+        blocks = reads("doppler", result.doppler_blocks)
+        count = samples // bfp.CHANNELS
+        for i, det in enumerate(result.detections):
+            snapshot = blocks[det.range_bin, det.doppler_bin * count:(det.doppler_bin + 1) * count]
+            snap_re[i], snap_im[i], error = bfp.decode_cube(snapshot)
+            format_error |= bool(np.any(error))
+    else:
+        d_re, d_im = result.doppler_cube
+        m = profile.bands
+        for i, det in enumerate(result.detections):
+            snap_re[i] = d_re[det.range_bin, det.doppler_bin * m:(det.doppler_bin + 1) * m].reshape(-1)
+            snap_im[i] = d_im[det.range_bin, det.doppler_bin * m:(det.doppler_bin + 1) * m].reshape(-1)
+    angles = stages.angle_ddm(snap_re, snap_im, tables.cal_re[profile.cal_bank], tables.cal_im[profile.cal_bank],
+                              tables.chan_map[profile.map_bank], profile, build.num_rx, keep_spectra)
+    return angles, format_error
 
 
 def repair_aborted(samples_re, samples_im, chirps, profile, repair_state):

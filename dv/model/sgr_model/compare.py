@@ -173,7 +173,9 @@ def describe_record(words):
     w0, w1, w2, w3 = (int(w) for w in words)
     azimuth = ((w1 & 0xFFFF) ^ 0x8000) - 0x8000
     elevation = ((w1 >> 16) ^ 0x8000) - 0x8000
-    return (f"(range {w0 & 0x3FF}, doppler {(w0 >> 16) & 0xFF}, peak {(w0 >> 24) & 1}, flags 0x{w0 >> 25:02x}, "
+    ambiguous = ", ambiguous" if w0 & stages.FLAG_AMBIGUOUS else ""
+    return (f"(range {w0 & 0x3FF}, doppler {(w0 >> 16) & 0xFF}{ambiguous}, peak {(w0 >> 24) & 1}, "
+            f"flags 0x{w0 >> 25:02x}, "
             f"az {azimuth}, el {elevation}, snr {w2 & 0xFFFF}, power {w3})")
 
 
@@ -200,7 +202,9 @@ def compare_frame(result, observed, limit=10, out=None):
 
     observed is a dict that may hold any of: range_cube_bytes,
     doppler_cube_bytes, power_bytes (DRAM images of the slot regions, the
-    cubes in blocks for a compressed frame),
+    cubes in blocks for a compressed frame; a DDM frame's range cube is
+    indexed (range, chirp, rx), its Doppler cube (range, j, m, rx) and its
+    blocks (range, block)),
     detections (list of tuples), records (list of 4-word lists), header
     (8 words). Returns the total number of mismatches.
     """
@@ -214,6 +218,13 @@ def compare_frame(result, observed, limit=10, out=None):
         total += compare_complex("range_cube", result.range_cube, obs, limit, out)
     if "doppler_cube_bytes" in observed and compressed:
         total += compare_blocks("doppler_cube", result.doppler_blocks, observed["doppler_cube_bytes"], limit, out)
+    elif "doppler_cube_bytes" in observed and result.profile.ddm:
+        # printed as (range, fold cell j, band m, rx)
+        n, rows, num_rx = result.doppler_cube[0].shape
+        shape = (n, rows // result.profile.bands, result.profile.bands, num_rx)
+        obs = stages.unpack_samples(observed["doppler_cube_bytes"], shape)
+        expected = tuple(np.asarray(a).reshape(shape) for a in result.doppler_cube)
+        total += compare_complex("doppler_cube", expected, obs, limit, out)
     elif "doppler_cube_bytes" in observed:
         n, loops, vch = result.doppler_cube[0].shape
         obs = stages.unpack_samples(observed["doppler_cube_bytes"], (n, loops, vch))

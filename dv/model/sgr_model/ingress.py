@@ -102,7 +102,8 @@ def write_beats(path, beats):
 def beats_from_samples(re, im, num_tx=12, slots=None, start_cycle=0, period=1, chirp_gap=0, frame_start=True):
     """Clean recording of one frame of (chirp, rx, sample) data, every port in step.
 
-    slots gives the transmit slot per chirp (c mod NUM_TX by default).
+    slots gives the transmit slot per chirp (c mod NUM_TX by default). A DDM
+    frame, whose chirps all carry slot 0, takes num_tx=1.
     """
     chirps, num_rx, n = re.shape
     beats = []
@@ -182,6 +183,11 @@ class IngressResult:
         return [f for f in self.frames if f.status == "complete"]
 
 
+def expected_slot(profile, chirp, build):
+    """Transmit slot of a chirp: 0 for every chirp of a DDM frame, chirp mod NUM_TX in a TDM frame."""
+    return 0 if profile.ddm else chirp % build.num_tx
+
+
 def all_granted(profile):
     """Sequencer that grants every request with the given profile."""
     state = {"number": 0}
@@ -220,7 +226,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         if short:
             frame.short_chirps.add(port.chirp - 1)
             frame.errors |= error_mask("chirp_short")
-        if port.chirp == frame.profile.loops * build.num_tx:
+        if port.chirp == frame.profile.chirps(build):
             frame.finished.add(p)
             if len(frame.finished) == build.num_ports and frame.status == "open":
                 frame.status = "complete"
@@ -230,7 +236,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         granted, number, profile = sequencer(index)
         frame = IngressFrame(index, granted, number if granted else None, profile)
         if granted:
-            chirps = profile.loops * build.num_tx
+            chirps = profile.chirps(build)
             frame.re = np.zeros((chirps, build.num_rx, profile.n), dtype=np.int64)
             frame.im = np.zeros_like(frame.re)
             frame.adc_sat = np.zeros(build.num_rx, dtype=np.int64)
@@ -295,7 +301,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
 
         # chirp start
         if user & (TUSER_CHIRP | TUSER_FRAME):
-            chirps = frame.profile.loops * build.num_tx
+            chirps = frame.profile.chirps(build)
             if port.open:
                 close_chirp(p, True, cycle)
             if port.chirp == chirps:
@@ -309,7 +315,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
             port.beat = 0
             port.chirp += 1
             frame.started[port.chirp - 1, p] = cycle
-            if (user >> 2) & 0xF != (port.chirp - 1) % build.num_tx:
+            if (user >> 2) & 0xF != expected_slot(frame.profile, port.chirp - 1, build):
                 frame.slot_error_chirps.add(port.chirp - 1)
                 frame.errors |= error_mask("slot_error")
         elif port.excess:

@@ -26,9 +26,9 @@ def tdm_rotation(loops, num_tx, num_rx):
 
 @dataclass
 class FloatFrame:
-    range_cube: np.ndarray  # complex (range, loop, vch)
-    doppler_cube: np.ndarray  # complex (range, Doppler bin, vch)
-    power: np.ndarray  # (range, Doppler bin)
+    range_cube: np.ndarray  # complex (range, loop, vch), DDM (range, chirp, rx)
+    doppler_cube: np.ndarray  # complex (range, Doppler bin, vch), DDM (range, fold-major row, rx)
+    power: np.ndarray  # (range, Doppler bin), DDM (range, fold cell)
 
 
 def float_chain(samples_re, samples_im, profile, tables, build=None, range_window=None, doppler_window=None):
@@ -38,10 +38,13 @@ def float_chain(samples_re, samples_im, profile, tables, build=None, range_windo
     the tables (coefficient / 32768) unless float windows are given. The
     stage scaling (one bit per set scaling bit, power_shift) is applied as
     exact powers of two, so the outputs compare directly with the bit-true
-    model.
+    model. A DDM frame has one chirp per loop, no TDM-MIMO rotation, the
+    Doppler cube in fold-major row order and the power folded over the M
+    bands, as the bit-true model keeps them.
     """
     build = build or tables.build
     n, loops = profile.n, profile.loops
+    num_tx = 1 if profile.ddm else build.num_tx
     x = np.asarray(samples_re, dtype=np.float64) + 1j * np.asarray(samples_im, dtype=np.float64)
     if range_window is None:
         range_window = tables.range_window[profile.rwin_bank][:n] / 32768.0
@@ -52,12 +55,17 @@ def float_chain(samples_re, samples_im, profile, tables, build=None, range_windo
     y = x - x.mean(axis=-1, keepdims=True)
     bins = scipy.fft.fft(y * range_window, axis=-1) * _gain(profile.range_scale, profile.n_log2)
     chirps = bins.shape[0]
-    cube = bins.reshape(chirps // build.num_tx, build.num_tx, build.num_rx, n).transpose(3, 0, 1, 2)
-    cube = cube.reshape(n, loops, build.num_vch)
+    cube = bins.reshape(chirps // num_tx, num_tx, build.num_rx, n).transpose(3, 0, 1, 2)
+    cube = cube.reshape(n, loops, num_tx * build.num_rx)
 
     # Doppler and power
     dop = scipy.fft.fft(cube * doppler_window[None, :, None], axis=1) * _gain(profile.doppler_scale,
                                                                                profile.l_log2)
+    if profile.ddm:
+        m = profile.bands
+        dop = dop.reshape(n, m, profile.fold, build.num_rx).transpose(0, 2, 1, 3).reshape(n, loops, build.num_rx)
+        power = (np.abs(dop) ** 2).reshape(n, profile.fold, m * build.num_rx).sum(axis=-1)
+        return FloatFrame(cube, dop, power / 2.0 ** profile.power_shift)
     if profile.tdm_en:
         dop = dop * tdm_rotation(loops, build.num_tx, build.num_rx)[None, :, :]
     power = (np.abs(dop) ** 2).sum(axis=-1) / 2.0 ** profile.power_shift
@@ -124,14 +132,16 @@ def accuracy(result, reference):
 def targets_detected(result, cells, tolerance=1):
     """For each expected (range bin, Doppler bin), whether a kept detection lies within tolerance.
 
-    Doppler distance wraps around the row. Returns a list of bools.
+    Doppler distance wraps around the L bins. A DDM detection is placed at
+    its record's bin j + q* F. Returns a list of bools.
     """
     loops = result.profile.loops
+    offsets = [getattr(a, "doppler_offset", 0) for a in result.angles] or [0] * len(result.detections)
     found = []
     for r, d in cells:
         hit = False
-        for det in result.detections:
-            dd = (det.doppler_bin - d) % loops
+        for det, offset in zip(result.detections, offsets):
+            dd = (det.doppler_bin + offset - d) % loops
             if abs(det.range_bin - r) <= tolerance and min(dd, loops - dd) <= tolerance:
                 hit = True
                 break
@@ -163,8 +173,15 @@ def synth_samples(targets, profile, tables, build=None, noise=1.0, seed=1, dc=(0
     each virtual channel. bursts adds interfering chirps. Samples are rounded
     and clipped to 16 bits, so an amplitude near full scale saturates the
     ADC. Returns (re, im) int64 arrays.
+
+    In a DDM frame there are L chirps, every enabled transmitter k is on in
+    every chirp with the extra phase 2 pi tx_band[k] c / M, and its channels
+    take the grid phase of virtual channel k * NUM_RX + x. doppler_bin then
+    counts bins of L per chirp.
     """
     build = build or tables.build
+    if profile.ddm:
+        return _synth_ddm(targets, profile, tables, build, noise, seed, dc, bursts)
     n, loops = profile.n, profile.loops
     chirps = loops * build.num_tx
     rng = np.random.default_rng(seed)
@@ -185,6 +202,32 @@ def synth_samples(targets, profile, tables, build=None, noise=1.0, seed=1, dc=(0
     signal += dc[0] + 1j * dc[1]
     for burst in bursts:
         signal += burst.samples(chirps, build.num_rx, n)
+    signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
+    re = np.clip(np.floor(signal.real + 0.5), -32768, 32767).astype(np.int64)
+    im = np.clip(np.floor(signal.imag + 0.5), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def _synth_ddm(targets, profile, tables, build, noise, seed, dc, bursts):
+    n, loops, m = profile.n, profile.loops, profile.bands
+    rng = np.random.default_rng(seed)
+    chan_map = np.asarray(tables.chan_map[profile.map_bank])
+    c = np.arange(loops)[:, None, None]
+    k = np.arange(n)[None, None, :]
+    signal = np.zeros((loops, build.num_rx, n), dtype=np.complex128)
+    for tx in range(len(profile.tx_band)):
+        if not profile.enabled(tx):
+            continue
+        v = tx * build.num_rx + np.arange(build.num_rx)[None, :, None]
+        column = (chan_map[v] & 0x3F).astype(np.float64)
+        row = ((chan_map[v] >> 8) & 0xF).astype(np.float64)
+        for t in targets:
+            phase = (t.range_bin * k / n + t.doppler_bin * c / loops + profile.tx_band[tx] * c / m
+                     + t.azimuth * column / 64 + t.elevation * row / 16)
+            signal += t.amplitude * np.exp(2j * np.pi * phase + 1j * t.phase)
+    signal += dc[0] + 1j * dc[1]
+    for burst in bursts:
+        signal += burst.samples(loops, build.num_rx, n)
     signal += noise * (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape))
     re = np.clip(np.floor(signal.real + 0.5), -32768, 32767).astype(np.int64)
     im = np.clip(np.floor(signal.imag + 0.5), -32768, 32767).astype(np.int64)

@@ -7,7 +7,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from . import bfp, fixed, ingress, stages, traffic
+from . import bfp, compare, fixed, ingress, stages, traffic
 from .chain import run_frame, run_recording
 from .fft import TWIDDLE_IM, TWIDDLE_RE, fft, fft_masks, reference_fft, to_natural
 from .params import Build, Profile, Tables, hann_window, map_entry
@@ -1298,6 +1298,158 @@ def check_ddm_angle():
     expect(offset == (3 * 64 * 4 * 4 + 5 * 8 * 4 * 4, 8 * 4 * 4), f"snapshot offset {offset}")
 
 
+def _ddm_setup(**changes):
+    build = Build(num_rx=4, range_max=256, list_depth=64)
+    profile = _ddm_profile(cfar_alpha_d=1200, **changes)
+    tables = Tables(build=build)
+    tables.set_range_window(0, hann_window(profile.n))
+    tables.set_doppler_window(0, hann_window(profile.loops))
+    return build, profile, tables
+
+
+def check_ddm_chain():
+    build, profile, tables = _ddm_setup()
+    m, f, x_count = profile.bands, profile.fold, build.num_rx
+
+    # targets past the TDM unambiguous speed (L / (2 NUM_TX) bins of L per chirp) and past F / 2
+    targets = [Target(30.3, 13.0, 6.0, 0.0, 3000), Target(70.6, -9.0, -10.0, 0.0, 1000)]
+    re, im = synth_samples(targets, profile, tables, build, noise=20.0, seed=5)
+    expect(re.shape == (32, 4, 128), f"DDM samples shaped {re.shape}")
+    result = run_frame(re, im, profile, tables, build, frame_number=9, slot=1)
+    expect(result.range_cube[0].shape == (128, 32, 4) and result.power.shape == (128, 8), "DDM cube and map shapes")
+    cells = {(d.range_bin, d.doppler_bin): a for d, a in zip(result.detections, result.angles)}
+    expect((30, 5) in cells and (71, 7) in cells, f"targets missing from {sorted(cells)[:20]}")
+    expect(cells[(30, 5)].gather.shift == 1 and cells[(71, 7)].gather.shift == 2, "q* of the targets")
+    expect(not cells[(30, 5)].ambiguous and not cells[(71, 7)].ambiguous, "clear targets are not ambiguous")
+    velocity = {(w[0] & 0x3FF, w[0] >> 16 & 0xFF) for w in result.records}
+    expect((30, 13) in velocity and (71, 23) in velocity, "records carry j + q* F")
+    expect(result.header[5] == 7 | 5 << 4 | 1 << 8 | 1 << 10 | 2 << 11, f"header word 5 {result.header[5]:#x}")
+    azimuth = [a.peaks[0].azimuth for (r, j), a in cells.items() if (r, j) == (30, 5)][0]
+    expect(abs(azimuth - 6 * 256) < 64, f"azimuth of the first target {azimuth}")
+
+    # cube bytes at the contract's offsets, from the natural-order transform
+    nat_re, nat_im, _ = stages.doppler(*result.range_cube, 5, profile.doppler_scale, tables.doppler_window[0])
+    data = result.doppler_cube_bytes()
+    plane = 32 * 4 * 4
+    for r, band, j, x in ((0, 0, 0, 0), (30, 1, 5, 2), (127, 3, 7, 3), (71, 2, 7, 1)):
+        offset = r * plane + ((j * m + band) * x_count + x) * 4
+        sample = stages.unpack_samples(data[offset:offset + 4], (1,))
+        expect(int(sample[0][0]) == nat_re[r, band * f + j, x] and int(sample[1][0]) == nat_im[r, band * f + j, x],
+               f"Doppler cube sample (r {r}, bin {band * f + j}, rx {x})")
+    range_data = result.range_cube_bytes()
+    for r, c, x in ((3, 17, 2), (100, 31, 3)):
+        offset = r * plane + (c * x_count + x) * 4
+        sample = stages.unpack_samples(range_data[offset:offset + 4], (1,))
+        expect(int(sample[0][0]) == result.range_bins[0][c, x, r], f"range cube sample ({r}, {c}, {x})")
+    expect(len(result.power_bytes()) == 128 * 8 * 4, "power map bytes")
+
+    # angle from the snapshot read at the contract's address
+    det = result.detections[0]
+    offset, length = stages.snapshot_offset(profile, build, det.range_bin, det.doppler_bin)
+    expect(length == m * x_count * 4, "snapshot length")
+    snap = stages.unpack_samples(data[offset:offset + length], (m * x_count,))
+    again = stages.angle_ddm(snap[0], snap[1], tables.cal_re[0], tables.cal_im[0], tables.chan_map[0], profile, 4)[0]
+    expect(again.peaks == result.angles[0].peaks and again.gather == result.angles[0].gather, "snapshot by address")
+
+    # TDM correction does not apply in a DDM frame
+    corrected = run_frame(re, im, profile.copy(tdm_en=1, tdm_step=700), tables, build, frame_number=9, slot=1)
+    expect(corrected.records == result.records and not corrected.tdm_overflow, "tdm_en ignored in DDM")
+
+    # compressed: 16 consecutive samples of a plane per block
+    packed = run_frame(re, im, profile.copy(compress=1), tables, build)
+    cube = packed.range_cube_bytes()
+    expect(len(cube) == 128 * 32 * 4 * 2 == len(packed.doppler_cube_bytes()), "compressed DDM cube sizes")
+    for r, block in ((0, 0), (30, 5), (127, 7)):
+        flat_re = result.range_cube[0][r].reshape(-1)[16 * block:16 * block + 16]
+        flat_im = result.range_cube[1][r].reshape(-1)[16 * block:16 * block + 16]
+        components = [int(v) for pair in zip(flat_re, flat_im) for v in pair]
+        exponent, mantissas, _ = bfp.encode_block(components)
+        offset = r * plane // 2 + 32 * block
+        expect(bfp.block_from_bytes(cube[offset:offset + 32]) == bfp.pack_block(exponent, mantissas),
+               f"compressed range block ({r}, {block})")
+    expect(np.array_equal(packed.power, stages.power_map(*packed.doppler_cube, profile.power_shift, 4)), "power")
+    det = packed.detections[0]
+    offset, length = stages.snapshot_offset(packed.profile, build, det.range_bin, det.doppler_bin)
+    expect(length == 32, "compressed snapshot of one block")
+    words = [bfp.block_from_bytes(packed.doppler_cube_bytes()[offset:offset + 32])]
+    snap_re, snap_im, _ = bfp.decode_row(words)
+    again = stages.angle_ddm(snap_re, snap_im, tables.cal_re[0], tables.cal_im[0], tables.chan_map[0], profile, 4)[0]
+    expect(again.peaks == packed.angles[0].peaks, "compressed snapshot by address")
+    found = {(d.range_bin, d.doppler_bin) for d in packed.detections}
+    expect((30, 5) in found and (71, 7) in found, "compressed frame finds both targets")
+
+    # ingress: L chirps of slot 0, then a recording of two frames
+    beats = ingress.beats_from_samples(re, im, num_tx=1)
+    beats += [ingress.Beat(b.cycle + 10 ** 6, b.port, b.user, b.last, b.data) for b in beats]
+    out = run_recording(beats, tables, profile, build)
+    expect([fr.status for fr in out.ingress.frames] == ["complete", "complete"], "two DDM frames")
+    expect(out.frames[0].records == result.records and out.frames[1].header[5] >> 8 & 1 == 1, "recorded frames")
+    expect(not out.frames[0].errors & stages.error_mask("slot_error"), "slot 0 is in sequence")
+
+    # a nonzero slot is out of sequence, a 33rd chirp is an excess chirp
+    slots = [0] * 32
+    slots[6] = 6
+    beats = ingress.beats_from_samples(re, im, slots=slots)
+    extra = ingress.beats_from_samples(re[:1], im[:1], num_tx=1, start_cycle=beats[-1].cycle + 1, frame_start=False)
+    framed = ingress.frame_ingress(beats + extra, build, ingress.all_granted(profile))
+    frame = framed.frames[0]
+    expect(frame.status == "complete" and frame.slot_error_chirps == {6} and framed.excess_chirps == 1,
+           f"slot error and excess chirp: {frame.status} {frame.slot_error_chirps} {framed.excess_chirps}")
+    expect(not frame.re[6].any() and np.array_equal(frame.re[7], re[7]), "the out-of-sequence chirp is zero")
+    tdm_profile = profile.copy(mimo=0)
+    framed = ingress.frame_ingress(beats, build, ingress.all_granted(tdm_profile))
+    expect(framed.frames[0].status == "open", "a TDM frame waits for L NUM_TX chirps")
+
+    # compare against dumps, one Doppler sample and one record changed
+    import io
+    observed = {"range_cube_bytes": result.range_cube_bytes(), "power_bytes": result.power_bytes(),
+                "records": [list(w) for w in result.records], "header": list(result.header)}
+    doppler = bytearray(result.doppler_cube_bytes())
+    offset = 30 * plane + ((5 * m + 1) * x_count + 2) * 4
+    doppler[offset] ^= 1
+    observed["doppler_cube_bytes"] = bytes(doppler)
+    observed["records"][0][0] ^= stages.FLAG_AMBIGUOUS
+    text = io.StringIO()
+    expect(compare.compare_frame(result, observed, out=text) == 2, f"two mismatches: {text.getvalue()}")
+    expect("doppler_cube (30, 5, 1, 2)" in text.getvalue() and "ambiguous" in text.getvalue(), text.getvalue())
+    text = io.StringIO()
+    packed_observed = {"range_cube_bytes": packed.range_cube_bytes(), "doppler_cube_bytes": packed.doppler_cube_bytes(),
+                       "power_bytes": packed.power_bytes(), "header": list(packed.header)}
+    expect(compare.compare_frame(packed, packed_observed, out=text) == 0, f"compressed DDM dumps {text.getvalue()}")
+
+
+def check_ddm_traffic():
+    build = Build()
+    profile = _ddm_profile(n_log2=9, l_log2=7, ddm_bands=2)
+    beats = traffic.frame_beats(profile, build, kept=10, records=13)
+    expect(beats == [131072, 131072 + 2048, 1 + 7, 131072, 10 * 8], f"raw DDM frame {beats}")
+    beats = traffic.frame_beats(profile.copy(compress=1), build, kept=10, records=13)
+    expect(beats == [65536, 65536 + 2048, 1 + 7, 65536, 10 * 4], f"compressed DDM frame {beats}")
+    small = _ddm_profile(compress=1)
+    beats = traffic.frame_beats(small, Build(num_rx=4), kept=3, records=0)
+    expect(beats == [1024, 1024 + 128, 1, 1024, 3], f"rx4 compressed DDM frame {beats}")
+
+    # bursts tile the cube and the power map once, runs at 512-byte steps
+    cases = ((Build(num_rx=4), small), (Build(num_rx=8), small.copy(compress=0, ddm_bands=3, l_log2=6)),
+             (build, profile.copy(ddm_bands=4, l_log2=8)))
+    for test_build, test_profile in cases:
+        bursts = traffic.ddm_bursts(test_profile, test_build)
+        size = test_profile.cube_bytes(test_build)
+        for client in ("cube", "fill", "write_back"):
+            spans = sorted(bursts[client])
+            expect(spans[0][0] == 0 and all(a + 32 * b == c for (a, b), (c, _) in zip(spans, spans[1:]))
+                   and spans[-1][0] + 32 * spans[-1][1] == size, f"{client} bursts tile the cube")
+            expect(all(offset % 256 == 0 for offset, _ in spans), f"{client} bursts aligned")
+        expect(all(b == 16 and a % 512 == 0 for a, b in bursts["fill"]), "16-beat fill bursts")
+        expect(all(b == 8 for _, b in bursts["cube"]), "8-beat tiles")
+        power = bursts["power"]
+        expect([a for a, _ in power] == [r * test_profile.fold * 4 for r in range(test_profile.n)]
+               and all(b == test_profile.fold // 8 for _, b in power), "power rows")
+    expect(traffic.frame_beats(Profile(n_log2=9, l_log2=5), build, 10, 13)[0] == 393216, "TDM frame unchanged")
+
+
+
+
 def run_all(quick=False):
     """Run every check, print one line each, return 0 when all pass."""
     checks = [
@@ -1330,6 +1482,8 @@ def run_all(quick=False):
         ("DDM Doppler and folded power", check_ddm_doppler),
         ("DDM CFAR on rows of F cells", check_ddm_cfar),
         ("DDM gather, band decision and walk", check_ddm_angle),
+        ("DDM chain, cube layout and ingress", check_ddm_chain),
+        ("DDM memory traffic", check_ddm_traffic),
     ]
     failed = 0
     for name, check in checks:

@@ -2,6 +2,7 @@
 
 from dataclasses import dataclass
 
+from .params import DDM_RUN_PLANES
 from .stages import HEADER_BYTES, RECORD_BYTES
 
 BEAT_BYTES = 32
@@ -43,6 +44,8 @@ def ring_beats(offset, records):
 
 def frame_beats(profile, build, kept, records, ring_offset=0):
     """Beats of clients 0 to 4 for one complete frame, as a list indexed by client number."""
+    if profile.ddm:
+        return ddm_frame_beats(profile, build, kept, records, ring_offset)
     sample_bytes = 2 if profile.compress else 4
     plane = profile.loops * build.num_vch * sample_bytes
     plane_bursts = plane // (BURST_BEATS * BEAT_BYTES)
@@ -60,6 +63,39 @@ def frame_beats(profile, build, kept, records, ring_offset=0):
     snapshot = kept * (build.num_vch * sample_bytes // BEAT_BYTES)
     ring = ring_beats(ring_offset, records)
     return [cube, write_back, ring, fill, snapshot]
+
+
+def ddm_frame_beats(profile, build, kept, records, ring_offset=0):
+    """Beats of clients 0 to 4 for one complete DDM frame.
+
+    The cube writer sends 8-beat tiles, the fill and the write-back move runs
+    of 8 planes in 16-beat bursts, a power row is F / 8 beats and a snapshot
+    is M * NUM_RX samples.
+    """
+    bursts = ddm_bursts(profile, build)
+    cube = sum(beats for _, beats in bursts["cube"])
+    fill = sum(beats for _, beats in bursts["fill"])
+    write_back = sum(beats for _, beats in bursts["write_back"]) + sum(beats for _, beats in bursts["power"])
+    snapshot = kept * (profile.bands * build.num_rx * (2 if profile.compress else 4) // BEAT_BYTES)
+    return [cube, write_back, ring_beats(ring_offset, records), fill, snapshot]
+
+
+def ddm_bursts(profile, build):
+    """Bursts of a DDM frame as {client: [(byte offset, beats)]}.
+
+    Offsets of "cube", "fill" and "write_back" are from the cube base, those
+    of "power" from the power-map base. Lists are in address order, which is
+    the issue order within one plane or run and nothing more.
+    """
+    plane = profile.plane_bytes(build)
+    tile_bytes = TILE_BEATS * BEAT_BYTES
+    burst_bytes = BURST_BEATS * BEAT_BYTES
+    run = DDM_RUN_PLANES * plane
+    cube = [(r * plane + t * tile_bytes, TILE_BEATS) for r in range(profile.n) for t in range(plane // tile_bytes)]
+    runs = [(i * run + b * burst_bytes, BURST_BEATS) for i in range(profile.n // DDM_RUN_PLANES)
+            for b in range(run // burst_bytes)]
+    power = [(r * profile.fold * 4, profile.fold * 4 // BEAT_BYTES) for r in range(profile.n)]
+    return {"cube": cube, "fill": runs, "write_back": list(runs), "power": power}
 
 
 def run_beats(frames, build, ring_offset=0):
