@@ -1300,7 +1300,7 @@ def check_ddm_angle():
 
 def _ddm_setup(**changes):
     build = Build(num_rx=4, range_max=256, list_depth=64)
-    profile = _ddm_profile(cfar_alpha_d=1200, **changes)
+    profile = _ddm_profile(**{"cfar_alpha_d": 1200, **changes})
     tables = Tables(build=build)
     tables.set_range_window(0, hann_window(profile.n))
     tables.set_doppler_window(0, hann_window(profile.loops))
@@ -1450,6 +1450,61 @@ def check_ddm_traffic():
 
 
 
+def check_ddm_figures(quick):
+    build, profile, tables = _ddm_setup(range_scale=0x7F, doppler_scale=0x1F, power_shift=0, cfar_alpha_d=600)
+    if not quick:
+        build = Build(range_max=512)
+        # Empty bands {0, 1, 3, 7} meet any rotation of themselves in one band at most. Each transmitter
+        # gets 1/12 of the ADC range, so the weak target needs a lighter scaling schedule than in TDM.
+        profile = profile.copy(n_log2=9, l_log2=7, ddm_bands=4, range_scale=0xFF, doppler_scale=0x0F,
+                               power_shift=4, tx_enable=0xFFF, tx_band=(2, 4, 5, 6, 8, 9, 10, 11, 12, 13, 14, 15))
+        tables = Tables(build=build)
+        tables.set_range_window(0, hann_window(profile.n))
+        tables.set_doppler_window(0, hann_window(profile.loops))
+    expect(profile.is_valid(build), "figure profile valid")
+    n, loops, m, f = profile.n, profile.loops, profile.bands, profile.fold
+
+    # the scene: every enabled transmitter in every chirp with its band phase, disabled ones silent
+    one = Target(17.0, 3.0, 2.0, 0.0, 1000.0)
+    re, im = synth_samples([one], profile.copy(), tables, build, noise=0.0)
+    chan_map = tables.chan_map[0]
+    for c, x, k in ((0, 0, 0), (5, 1, 9), (loops - 1, 3, n - 1)):
+        value = 0
+        for tx in range(12):
+            if profile.tx_enable >> tx & 1:
+                v = tx * build.num_rx + x
+                turns = (17 * k / n + 3 * c / loops + profile.tx_band[tx] * c / m + 2 * (chan_map[v] & 0x3F) / 64)
+                value += 1000 * np.exp(2j * np.pi * turns)
+        expect(abs(re[c, x, k] - value.real) <= 0.5 and abs(im[c, x, k] - value.imag) <= 0.5,
+               f"DDM scene sample ({c}, {x}, {k})")
+    silent = synth_samples([one], profile.copy(tx_enable=0), tables, build, noise=0.0)
+    expect(not silent[0].any() and not silent[1].any(), "no transmitter enabled, no signal")
+
+    # float64 fold-major cube against a plain transform of its own range cube
+    strong = Target(n * 0.2 + 0.3, 2.0 * f + 3.4, 5.3, 0.0, 16000 / bin(profile.tx_enable).count("1"))
+    weak = Target(n * 0.08 + 0.6, -loops * 0.3, -8.0, 0.0, strong.amplitude / 1000)
+    re, im = synth_samples([strong, weak], profile, tables, build, noise=0.5, seed=6)
+    reference = float_chain(re, im, profile, tables, build)
+    window = tables.doppler_window[0][:loops] / 32768.0
+    gain = 2.0 ** -bin(profile.doppler_scale & (loops - 1)).count("1")
+    natural = np.fft.fft(reference.range_cube * window[None, :, None], axis=1) * gain
+    for band, j in ((0, 0), (m - 1, f - 1), (1, 3)):
+        expect(np.allclose(reference.doppler_cube[:, j * m + band], natural[:, band * f + j]), f"float row {j * m + band}")
+    want_power = (np.abs(natural) ** 2).reshape(n, m, f, build.num_rx).sum(axis=(1, 3)) / 2.0 ** profile.power_shift
+    expect(np.allclose(reference.power, want_power), "float folded power")
+
+    # accuracy of the bit-true chain on the fold-major cube, and both targets found at j + q* F
+    cells = [(round(t.range_bin), round(t.doppler_bin) % loops) for t in (strong, weak)]
+    result, figures, found = requirement_figures(re, im, profile, tables, cells, build)
+    expect(figures.passes(), f"DDM accuracy: {figures.report()}")
+    expect(all(found), f"DDM targets 60 dB apart not both detected: {found}")
+    strongest = [a for d, a in zip(result.detections, result.angles) if (d.range_bin, d.doppler_bin) == (
+        cells[0][0], cells[0][1] % f)]
+    expect(strongest and strongest[0].doppler_offset == cells[0][1] // f * f and not strongest[0].ambiguous,
+           "strong target's q* and flag")
+    return figures.report()
+
+
 def run_all(quick=False):
     """Run every check, print one line each, return 0 when all pass."""
     checks = [
@@ -1484,6 +1539,7 @@ def run_all(quick=False):
         ("DDM gather, band decision and walk", check_ddm_angle),
         ("DDM chain, cube layout and ingress", check_ddm_chain),
         ("DDM memory traffic", check_ddm_traffic),
+        ("DDM float64 scene and figures", lambda: check_ddm_figures(quick)),
     ]
     failed = 0
     for name, check in checks:
