@@ -121,7 +121,7 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
     # cube writer encoder and Doppler fill decoder
     reads = cube_reads or (lambda stage, blocks: blocks)
     if profile.compress:
-        result.range_blocks, clips = _encode(*result.range_cube, profile)
+        result.range_blocks, clips = encode_blocks(*result.range_cube, profile)
         result.range_clips = int(np.sum(clips))
         if result.range_clips:
             errors |= stages.error_mask("range_overflow")
@@ -143,7 +143,7 @@ def run_frame(samples_re, samples_im, profile, tables, build=None, frame_number=
 
     # Doppler write-back encoder
     if profile.compress:
-        result.doppler_blocks, clips = _encode(d_re, d_im, profile)
+        result.doppler_blocks, clips = encode_blocks(d_re, d_im, profile)
         result.doppler_clips = int(np.sum(clips))
         if result.doppler_clips:
             errors |= stages.error_mask("doppler_overflow")
@@ -192,8 +192,12 @@ def _finish(result, errors, frame_number, adc_total, slot):
     return result
 
 
-def _encode(re, im, profile):
-    """Compressed cube: blocks of 16 channels of a row, or in a DDM frame 16 consecutive samples of a plane."""
+def encode_blocks(re, im, profile):
+    """Compressed cube from (range, row, channel) samples. Returns (blocks, clips per block).
+
+    A block holds 16 channels of a row, (range, row, vch / 16, 32), or in a
+    DDM frame 16 consecutive samples of a plane, (range, block, 32).
+    """
     if profile.ddm:
         re = np.asarray(re).reshape(re.shape[0], -1)
         im = np.asarray(im).reshape(im.shape[0], -1)
