@@ -58,17 +58,31 @@ def _figures(args):
     profile = Profile(n_log2=args.n_log2, l_log2=args.l_log2, range_scale=args.range_scale,
                       doppler_scale=args.doppler_scale, power_shift=args.power_shift, cfar_gd=2, cfar_td=8,
                       cfar_alpha_d=320)
+    amplitude = 16000.0
+    if args.ddm_bands:
+        # Every band but {0, 1, 3, 7} in use, and each transmitter's share of the ADC range
+        bands = [b for b in range(1 << args.ddm_bands) if b not in (0, 1, 3, 7)][:build.num_tx]
+        profile = profile.copy(mimo=1, ddm_bands=args.ddm_bands, ddm_ambig_shift=3, tx_enable=(1 << len(bands)) - 1,
+                               tx_band=tuple(bands) + (0,) * (build.num_tx - len(bands)), cfar_gd=1, cfar_td=2)
+        amplitude /= len(bands)
+        if not profile.is_valid(build):
+            print(f"TEST FAILED DDM figure profile with {1 << args.ddm_bands} bands is not valid")
+            return 1
     tables = Tables(build=build)
     tables.set_range_window(0, hann_window(profile.n))
     tables.set_doppler_window(0, hann_window(profile.loops))
-    strong = Target(profile.n * 0.2 + 0.3, 10.4, 5.3, 2.2, 16000.0)
-    weak = Target(profile.n * 0.08 + 0.6, -profile.loops * 0.15, -8.0, 1.0, 16.0)
+    strong = Target(profile.n * 0.2 + 0.3, 10.4, 5.3, 2.2, amplitude)
+    weak = Target(profile.n * 0.08 + 0.6, -profile.loops * 0.15, -8.0, 1.0, amplitude / 1000)
     re, im = synth_samples([strong, weak], profile, tables, build, noise=1.0, seed=args.seed)
     cells = [(round(t.range_bin), round(t.doppler_bin) % profile.loops) for t in (strong, weak)]
     result, figures, found = requirement_figures(re, im, profile, tables, cells, build)
     print(figures.report())
     print(f"targets 60 dB apart detected: strong {found[0]}, weak {found[1]}; "
           f"{len(result.detections)} detections, errors {','.join(stages.error_names(result.errors)) or '-'}")
+    if args.ddm_bands:
+        flags = {(d.range_bin, d.doppler_bin + a.doppler_offset): a.ambiguous
+                 for d, a in zip(result.detections, result.angles)}
+        print(f"ambiguity flag: strong {flags.get(cells[0], '-')}, weak {flags.get(cells[1], '-')}")
     ok = figures.passes() and all(found)
     print("figures meet the requirement" if ok else "TEST FAILED figures miss the requirement")
     return 0 if ok else 1
@@ -127,6 +141,7 @@ def main(argv=None):
     figures.add_argument("--doppler-scale", type=lambda s: int(s, 0), default=0x7F)
     figures.add_argument("--power-shift", type=int, default=4)
     figures.add_argument("--seed", type=int, default=3)
+    figures.add_argument("--ddm-bands", type=int, default=0, help="log2 of M for a DDM frame (0 for TDM)")
     figures.set_defaults(run=_figures)
 
     repair_tdm = commands.add_parser("repair-tdm", help="interference repair and TDM correction against float64")
