@@ -198,9 +198,11 @@ def encode_blocks(re, im, profile):
     A block holds 16 channels of a row, (range, row, vch / 16, 32), or in a
     DDM frame 16 consecutive samples of a plane, (range, block, 32).
     """
+    re = np.asarray(re)
+    im = np.asarray(im)
     if profile.ddm:
-        re = np.asarray(re).reshape(re.shape[0], -1)
-        im = np.asarray(im).reshape(im.shape[0], -1)
+        re = re.reshape(re.shape[0], -1)
+        im = im.reshape(im.shape[0], -1)
     return bfp.encode_cube(re, im)
 
 
