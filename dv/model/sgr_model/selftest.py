@@ -7,7 +7,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from . import bfp, fixed, ingress, stages, traffic
+from . import bfp, compare, fixed, ingress, stages, traffic
 from .chain import run_frame, run_recording
 from .fft import TWIDDLE_IM, TWIDDLE_RE, fft, fft_masks, reference_fft, to_natural
 from .params import Build, Profile, Tables, hann_window, map_entry
@@ -981,6 +981,530 @@ def check_bfp():
     expect(np.all(np.abs(back_re - re) <= 511) and np.all(np.abs(back_im - im) <= 511), "row error bound")
 
 
+# DOPPLER-DIVISION MIMO
+
+def _ddm_profile(**changes):
+    """DDM profile at N = 128, L = 32, M = 4 (F = 8), transmitters 0 to 2 in bands 0 to 2."""
+    values = dict(n_log2=7, l_log2=5, range_scale=0x55, doppler_scale=0x15, power_shift=4, cfar_gd=1, cfar_td=2,
+                  cfar_alpha_d=800, az_scale=0x3F, el_scale=0x0, mimo=1, ddm_bands=2, ddm_ambig_shift=3,
+                  tx_enable=0b111, tx_band=(0, 1, 2) + (0,) * 9)
+    values.update(changes)
+    return Profile(**values)
+
+
+def _brute_empty(profile):
+    used = {profile.tx_band[k] for k in range(12) if profile.tx_enable >> k & 1}
+    return [m for m in range(profile.bands) if m not in used]
+
+
+def _brute_ddm_valid(profile):
+    """The DDM band rules by their text, with sets of band numbers."""
+    m = profile.bands
+    bands = [profile.tx_band[k] for k in range(12) if profile.tx_enable >> k & 1]
+    if profile.ddm_bands not in (2, 3, 4) or profile.l_log2 - profile.ddm_bands < 3:
+        return False
+    if any(b >= m for b in bands) or len(set(bands)) < len(bands):
+        return False
+    empty = set(_brute_empty(profile))
+    return bool(empty) and all({(e + s) % m for e in empty} != empty for s in range(1, m))
+
+
+def check_ddm_profile():
+    build = Build()
+    profile = _ddm_profile(ddm_ambig_shift=0x15, tx_enable=0xA05, tx_band=tuple(range(12)))
+    words = profile.to_registers()
+    expect(sorted(words) == list(range(0x100, 0x140, 4)), "profile words 0x100 to 0x13C")
+    expect(words[0x134] == 1 | 2 << 4 | 0x15 << 8 | 0xA05 << 16, f"MIMO word {words[0x134]:#x}")
+    expect(words[0x138] == 0x76543210 and words[0x13C] == 0xBA98, f"band words {words[0x138]:#x} {words[0x13C]:#x}")
+    expect(Profile.from_registers(words) == profile, "staging words back to the profile")
+    committed = {offset + 0x80: value for offset, value in words.items()}
+    expect(Profile.from_registers(committed, base=0x180) == profile, "committed words back to the profile")
+    expect(Profile().to_registers()[0x134] == 0 and Profile().mimo == 0, "reset profile is TDM")
+    expect(profile.bands == 4 and profile.fold == 8 and profile.chirps(build) == 32, "M, F and chirps")
+    expect(profile.plane_bytes(build) == 32 * 16 * 4 and profile.copy(compress=1).cube_bytes(build) == 128 * 32 * 32,
+           "DDM plane and cube bytes")
+    expect(Profile().plane_bytes(build) == 128 * 192 * 4, "TDM plane bytes unchanged")
+
+    # empty bands and the DDM rules against the set rules, random and chosen cases
+    rng = np.random.default_rng(71)
+    cases = [_ddm_profile(ddm_bands=4, tx_enable=0xFFF, tx_band=tuple(b for b in range(16) if b % 4 != 3)),
+             _ddm_profile(tx_enable=0b11, tx_band=(1, 3) + (0,) * 10),
+             _ddm_profile(tx_enable=0b11, tx_band=(0, 2) + (0,) * 10),
+             _ddm_profile(tx_enable=0, tx_band=(0,) * 12),
+             _ddm_profile(tx_enable=0b1111, tx_band=(0, 1, 2, 3) + (0,) * 8),
+             _ddm_profile(tx_enable=0b11, tx_band=(1, 1) + (0,) * 10),
+             _ddm_profile(tx_enable=0b11, tx_band=(1, 4) + (0,) * 10),
+             _ddm_profile(tx_enable=0b101, tx_band=(1, 9, 2) + (0,) * 9),
+             _ddm_profile(ddm_bands=1), _ddm_profile(ddm_bands=5), _ddm_profile(l_log2=5, ddm_bands=3),
+             _ddm_profile(l_log2=6, ddm_bands=3, cfar_gd=0, cfar_td=3)]
+    for _ in range(400):
+        bands_log2 = int(rng.integers(1, 6))
+        top = 1 << min(bands_log2, 4)
+        cases.append(_ddm_profile(l_log2=int(rng.integers(5, 9)), ddm_bands=bands_log2, cfar_gd=0, cfar_td=1,
+                                  tx_enable=int(rng.integers(0, 1 << 12)) & int(rng.integers(0, 1 << 12)),
+                                  tx_band=tuple(int(b) for b in rng.integers(0, top + (top < 16), 12))))
+    for index, case in enumerate(cases):
+        want = sum(1 << b for b in _brute_empty(case))
+        expect(case.empty_bands() == want, f"empty bands of case {index}: {case.empty_bands():#x}, want {want:#x}")
+        expect(case.is_valid(build) == _brute_ddm_valid(case), f"DDM rule of case {index}")
+    expect(cases[0].empty_bands() == 0x8888 and not cases[0].is_valid(build), "M = 16, empty {3, 7, 11, 15}")
+    expect(not cases[1].is_valid(build) and not cases[2].is_valid(build), "M = 4, empty bands {0, 2} or {1, 3}")
+    expect(cases[7].is_valid(build) and cases[11].is_valid(build), "valid DDM profiles")
+    expect(_ddm_profile(tx_enable=0b11, tx_band=(0, 1) + (0,) * 10).is_valid(build), "M = 4, empty {2, 3}")
+    expect(sum(case.is_valid(build) for case in cases) > 40, "the random cases hold valid profiles")
+
+    # CFAR window against F, and TDM ignoring the DDM fields
+    wide = _ddm_profile(l_log2=7, ddm_bands=4, cfar_gd=1, cfar_td=3)
+    expect(wide.fold == 8 and not wide.is_valid(build) and wide.copy(cfar_td=2).is_valid(build),
+           "DDM CFAR window 2 (gd + td) + 1 <= F")
+    expect(wide.copy(mimo=0).is_valid(build) and cases[3].copy(mimo=0).is_valid(build), "TDM ignores DDM fields")
+
+    # regions: N L NUM_RX 4 bytes of cube and N F 4 bytes of power
+    from .params import regions_valid
+    ddm = _ddm_profile(n_log2=10, l_log2=8, ddm_bands=2, cfar_gd=1, cfar_td=4)
+    cube = 1024 * 256 * 16 * 4
+    power = 1024 * 64 * 4
+    args = ([0, cube], cube, [2 * cube, 2 * cube + power], power, 2 * cube + 2 * power, 32 + 2 * 4096 * 16)
+    expect(regions_valid(ddm, build, *args), "DDM regions fit")
+    expect(not regions_valid(ddm, build, [0, cube], cube, [2 * cube, 2 * cube + power], power - 4096,
+                             2 * cube + 2 * power, args[-1]), "DDM power region too small")
+    expect(not regions_valid(ddm.copy(mimo=0), build, *args), "the same regions are too small for TDM")
+
+
+def _ddm_cube(rng, profile, build, level=3000):
+    shape = (profile.n, profile.loops, build.num_rx)
+    return rng.integers(-level, level + 1, shape), rng.integers(-level, level + 1, shape)
+
+
+def check_ddm_doppler():
+    build = Build(num_rx=4)
+    rng = np.random.default_rng(72)
+    for bands_log2, l_log2 in ((2, 5), (3, 6), (4, 7), (2, 8)):
+        profile = _ddm_profile(l_log2=l_log2, ddm_bands=bands_log2, doppler_scale=(1 << l_log2) - 1 & 0x55,
+                               power_shift=int(rng.integers(0, 6)))
+        m, f, loops = profile.bands, profile.fold, profile.loops
+        profile = profile.copy(n_log2=7)
+        cube_re, cube_im = _ddm_cube(rng, profile, build)
+        cube_re, cube_im = cube_re[:6], cube_im[:6]
+        window = hann_window(loops)
+        tdm_re, tdm_im, tdm_flag = stages.doppler(cube_re, cube_im, l_log2, profile.doppler_scale, window)
+        re, im, flag = stages.doppler(cube_re, cube_im, l_log2, profile.doppler_scale, window, bands=m)
+        expect(flag == tdm_flag and re.shape == cube_re.shape, "fold-major shape and flag")
+        for r in range(6):
+            for j in range(f):
+                for band in range(m):
+                    expect(np.array_equal(re[r, j * m + band], tdm_re[r, band * f + j])
+                           and np.array_equal(im[r, j * m + band], tdm_im[r, band * f + j]),
+                           f"M {m} F {f}: row {j * m + band} must hold bin {band * f + j}")
+        back = stages.natural_order(re, im, m)
+        expect(np.array_equal(back[0], tdm_re) and np.array_equal(back[1], tdm_im), "natural order inverts")
+
+        # folded power, one cell at a time with Python ints
+        power = stages.power_map(re, im, profile.power_shift, bands=m)
+        expect(power.shape == (6, f), f"power map shape {power.shape}")
+        for r in range(6):
+            for j in range(f):
+                total = sum(int(tdm_re[r, band * f + j, x]) ** 2 + int(tdm_im[r, band * f + j, x]) ** 2
+                            for band in range(m) for x in range(build.num_rx))
+                expect(power[r, j] == min(total >> profile.power_shift, (1 << 32) - 1), f"folded power ({r}, {j})")
+
+    # sum before the shift, and the cap
+    re = np.zeros((1, 32, 4), dtype=np.int64)
+    im = np.zeros_like(re)
+    re[0, 0:4, 0] = 1
+    expect(stages.power_map(re, im, 2, bands=4)[0, 0] == 1 and stages.power_map(re, im, 2)[0, 0] == 0,
+           "the fold is summed before the shift")
+    re[:] = -32768
+    im[:] = -32768
+    expect(stages.power_map(re, im, 0, bands=4)[0, 0] == (1 << 32) - 1, "folded power caps at 32 bits")
+    expect(stages.power_map(re, im, 8, bands=4)[0, 0] == (32 * 2 ** 30) >> 8, "40-bit sum kept before the shift")
+
+    # a tone per transmitter band lands in its band
+    profile = _ddm_profile()
+    c = np.arange(32)
+    tone = sum(4000 * np.exp(2j * np.pi * (3 + b * 8) * c / 32) for b in (0, 2))
+    cube_re = np.round(tone.real).astype(np.int64)[None, :, None].repeat(4, axis=2)
+    cube_im = np.round(tone.imag).astype(np.int64)[None, :, None].repeat(4, axis=2)
+    re, im, _ = stages.doppler(cube_re, cube_im, 5, 0x1F, np.full(32, 32768), bands=4)
+    loud = sorted(int(row) for row in np.argwhere(np.abs(re[0, :, 0]) + np.abs(im[0, :, 0]) > 1000).ravel())
+    expect(loud == [3 * 4 + 0, 3 * 4 + 2], f"tones at bins 3 and 19 in rows {loud}")
+
+
+def check_ddm_cfar():
+    build = Build()
+    rng = np.random.default_rng(73)
+
+    # rows of F cells wrap mod F, against the brute-force rule on the same row length
+    for index in range(12):
+        l_log2, bands_log2 = ((5, 2), (6, 3), (7, 3), (8, 2))[index % 4]
+        f = 1 << (l_log2 - bands_log2)
+        guard = int(rng.integers(0, min(4, (f - 3) // 2) + 1))
+        train = int(rng.integers(1, min(16, (f - 1) // 2 - guard) + 1))
+        tr = int(rng.integers(1, 9))
+        profile = _ddm_profile(l_log2=l_log2, ddm_bands=bands_log2, cfar_doppler_en=1, cfar_range_en=index % 2,
+                               cfar_peak_en=(index // 2) % 2, cfar_mode=index % 3, cfar_gd=guard, cfar_td=train,
+                               cfar_tr=tr, cfar_os_k=int(rng.integers(1, 2 * tr + 1)),
+                               cfar_alpha_d=int(rng.integers(0, 1 << 10)), cfar_alpha_r=int(rng.integers(0, 1 << 10)))
+        expect(profile.is_valid(build), f"DDM CFAR profile {index} not valid")
+        power = rng.integers(0, 1 << int(rng.integers(2, 33)), (profile.n, f))
+        if index % 3 == 0:
+            power = rng.integers(0, 3, (profile.n, f))
+        detected, noise, _ = stages.cfar(power, profile)
+        want_detected, want_noise = _brute_cfar(power, profile)
+        bad = np.argwhere((detected != want_detected) | (noise != want_noise))
+        expect(len(bad) == 0, f"DDM CFAR case {index} (F {f}): cell {bad[:1].tolist()} differs")
+
+    # training cells across the wrap of an 8-cell row, by hand
+    profile = _ddm_profile(cfar_gd=1, cfar_td=2, cfar_alpha_d=256)
+    power = np.zeros((128, 8), dtype=np.int64)
+    power[5] = [1000, 0, 1, 2, 0, 3, 5, 7]
+    threshold = stages.cfar(power, profile)[2].doppler_threshold
+    expect(threshold[5, 0] == 5 + 3 + 1 + 2 and threshold[5, 7] == 3 + 0 + 0 + 1, f"wrap mod 8 {threshold[5]}")
+
+    # local peak across the wrap: a plateau over cells 6, 7, 0 and 1 passes its first cell on each side
+    profile = _ddm_profile(cfar_doppler_en=0, cfar_peak_en=1)
+    power = np.zeros((128, 8), dtype=np.int64)
+    power[40, [6, 7, 0, 1]] = 9
+    cells = [tuple(int(i) for i in c) for c in np.argwhere(stages.cfar(power, profile)[0] & (power > 0))]
+    expect(cells == [(40, 0), (40, 6)], f"plateau across the wrap of 8 cells {cells}")
+
+    # the list carries (r, j) in range-then-j order
+    power = rng.integers(0, 1 << 16, (128, 8))
+    detected, noise, _ = stages.cfar(power, _ddm_profile(cfar_alpha_d=100))
+    kept, _ = stages.detection_list(detected, power, noise, 4096)
+    cells = [(det.range_bin, det.doppler_bin) for det in kept]
+    expect(cells == sorted(cells) and all(0 <= j < 8 for _, j in cells) and len(cells) == detected.sum(),
+           "detections in range-then-j order")
+
+
+def _brute_decide(band_power, empty, m, ambig_shift):
+    """q*, S1, S2 and the flag by rotating the empty set over the band powers."""
+    sums = []
+    for q in range(m):
+        sums.append(sum(band_power[b] for b in range(m) if (b - q) % m in empty))
+    order = sorted(range(m), key=lambda q: (sums[q], q))
+    best, second = sums[order[0]], sums[order[1]]
+    return order[0], sums, (second >> ambig_shift) <= best
+
+
+def _ddm_target_cube(profile, build, targets, noise=0.0, seed=1):
+    """Float cube (range bin 0 only, chirp, rx) of Doppler tones, each transmitter in its band."""
+    rng = np.random.default_rng(seed)
+    c = np.arange(profile.loops)[:, None]
+    x = np.arange(build.num_rx)[None, :]
+    cube = np.zeros((profile.loops, build.num_rx), dtype=np.complex128)
+    for doppler_bin, amplitude in targets:
+        for k in range(12):
+            if profile.enabled(k):
+                phase = doppler_bin * c / profile.loops + profile.tx_band[k] * c / profile.bands + 0.07 * (k + x)
+                cube += amplitude * np.exp(2j * np.pi * phase)
+    cube += noise * (rng.standard_normal(cube.shape) + 1j * rng.standard_normal(cube.shape))
+    return np.round(cube.real).astype(np.int64)[None], np.round(cube.imag).astype(np.int64)[None]
+
+
+def check_ddm_angle():
+    build = Build(num_rx=4)
+    rng = np.random.default_rng(74)
+
+    # band powers, S_q, q* and flag against the rotation form
+    for trial in range(60):
+        bands_log2 = int(rng.integers(2, 5))
+        m = 1 << bands_log2
+        order = rng.permutation(m)[:int(rng.integers(1, min(12, m - 1) + 1))]
+        profile = _ddm_profile(l_log2=7, ddm_bands=bands_log2, ddm_ambig_shift=int(rng.integers(0, 32)),
+                               tx_enable=(1 << len(order)) - 1, tx_band=tuple(int(b) for b in order) + (0,) * (12 - len(order)))
+        level = 1 << int(rng.integers(0, 16))
+        snap_re = rng.integers(-level, level, m * 4)
+        snap_im = rng.integers(-level, level, m * 4)
+        if trial % 5 == 0:
+            snap_re[:] = snap_im[:] = 0  # every S_q equal, q* is 0
+        if trial % 7 == 0:
+            snap_re[:] = snap_im[:] = -32768  # 36-bit band powers
+        gather = stages.ddm_decide(snap_re, snap_im, profile, 4)
+        band_power = [sum(int(snap_re[b * 4 + x]) ** 2 + int(snap_im[b * 4 + x]) ** 2 for x in range(4))
+                      for b in range(m)]
+        empty = set(range(m)) - set(int(b) for b in order)
+        shift, sums, ambiguous = _brute_decide(band_power, empty, m, profile.ddm_ambig_shift)
+        expect(gather.band_power == band_power and gather.sums == sums, f"band powers and S_q, trial {trial}")
+        expect(gather.shift == shift and gather.ambiguous == ambiguous, f"q* and flag, trial {trial}")
+    flat = stages.ddm_decide(np.zeros(16), np.zeros(16), _ddm_profile(), 4)
+    expect(flat.shift == 0 and flat.ambiguous, "an empty snapshot decides q* = 0 and is ambiguous")
+
+    # one target's copies land in bands (q* + b_k) mod M, and q* gives back its Doppler bin
+    profile = _ddm_profile(tx_enable=0b1011, tx_band=(0, 1, 9, 2) + (0,) * 8, doppler_scale=0x1F, ddm_ambig_shift=4)
+    expect(profile.is_valid(Build()), "target profile valid")
+    window = np.full(32, 32768)
+    for doppler_bin in (0, 3, 9, 13, 22, 31):
+        cube_re, cube_im = _ddm_target_cube(profile, build, [(doppler_bin, 700.0)], noise=2.0, seed=doppler_bin)
+        re, im, _ = stages.doppler(cube_re, cube_im, 5, 0x1F, window, bands=4)
+        j, q = doppler_bin % 8, doppler_bin // 8
+        snap_re, snap_im = re[0, j * 4:j * 4 + 4].reshape(-1), im[0, j * 4:j * 4 + 4].reshape(-1)
+        gather = stages.ddm_decide(snap_re, snap_im, profile, 4)
+        loud = sorted(b for b in range(4) if gather.band_power[b] > max(gather.band_power) // 16)
+        expect(loud == sorted((q + b) % 4 for b in (0, 1, 2)), f"bin {doppler_bin}: copies in bands {loud}")
+        expect(gather.shift == q and not gather.ambiguous, f"bin {doppler_bin}: q* {gather.shift}, want {q}")
+
+    # the walk: band (q* + b_k) mod M per transmitter, disabled transmitters skipped
+    profile = _ddm_profile(tx_enable=0b1011, tx_band=(2, 0, 0, 1) + (0,) * 8)
+    expect(profile.empty_bands() == 0b1000, "empty band 3")
+    chan_map = np.array([map_entry(0, v % 16 if v < 32 else v % 4) for v in range(48)])
+    cal_re = rng.integers(-16384, 16385, 48)
+    cal_im = rng.integers(-16384, 16385, 48)
+    cal_re[4:8], cal_im[4:8] = 16384, 0
+    cal_re[8:12], cal_im[8:12] = 32767, 32767  # clips on any loud sample
+    snap_re = rng.integers(-3000, 3000, (3, 16))
+    snap_im = rng.integers(-3000, 3000, (3, 16))
+    for i in range(3):
+        quiet = (3 + i) % 4 * 4
+        snap_re[i, quiet:quiet + 4] = snap_im[i, quiet:quiet + 4] = 0
+    snap_re[2, 8:12], snap_im[2, 8:12] = 32767, 0  # band 2 at q* = 2 is read by transmitter 1 and disabled 2
+    results = stages.angle_ddm(snap_re, snap_im, cal_re, cal_im, chan_map, profile, 4, keep_spectra=True)
+    for i, result in enumerate(results):
+        expect(result.gather.shift == i and result.doppler_offset == 8 * i, f"snapshot {i}: q* {result.gather.shift}")
+        grid = {}
+        clipped = False
+        for v in range(48):
+            k, x = divmod(v, 4)
+            if not profile.tx_enable >> k & 1:
+                continue
+            band = (i + profile.tx_band[k]) % 4
+            value = fixed.cmul(int(snap_re[i, band * 4 + x]), int(snap_im[i, band * 4 + x]), int(cal_re[v]),
+                               int(cal_im[v]), 14)
+            grid[chan_map[v] & 0x3F] = value[:2]
+            clipped |= value[2]
+        for column in range(64):
+            want = grid.get(column, (0, 0))
+            expect((result.grid_re[0, column], result.grid_im[0, column]) == want, f"snapshot {i} column {column}")
+        expect(not result.grid_re[1:].any() and result.overflow == clipped, f"snapshot {i} grid rows and overflow")
+    # transmitter 3 (channels 12 to 15) shares columns with 2 (8 to 11, disabled), which would win in TDM
+    expect(results[0].grid_re[0, 0] != 0 and not results[2].overflow, "disabled channel left the cell alone")
+    tdm = stages.angle(stages.ddm_channels(snap_re[0], snap_im[0], profile.copy(tx_enable=0xF), 4, 0)[0][None],
+                       stages.ddm_channels(snap_re[0], snap_im[0], profile.copy(tx_enable=0xF), 4, 0)[1][None],
+                       cal_re, cal_im, chan_map, profile, keep_spectra=True)[0]
+    expect(tdm.grid_re[0, 0] != results[0].grid_re[0, 0], "with every channel walked the higher one wins")
+
+    # records and header
+    det = stages.Detection(77, 5, 1 << 20, 1 << 10)
+    result = stages.AngleResult([stages.Peak(0, 0, 9, 10, 0), stages.Peak(1, 1, 8, 7, 0)], False, 3 * 8, True)
+    words = stages.records([det], [result])
+    expect(words[0][0] == 77 | 29 << 16 | stages.FLAG_HAS_SECOND | stages.FLAG_AMBIGUOUS
+           and words[1][0] == 77 | 29 << 16 | 1 << 24 | stages.FLAG_AMBIGUOUS, f"DDM records {words}")
+    expect(stages.FLAG_AMBIGUOUS == 1 << 27, "flag bit 27")
+    head = stages.header(1, 0, 0, 0, 0, _ddm_profile(ddm_bands=3, compress=1), 0, 1)
+    expect(head[5] == 7 | 5 << 4 | 1 << 8 | 1 << 9 | 1 << 10 | 3 << 11, f"DDM header word 5 {head[5]:#x}")
+    tdm_head = stages.header(1, 0, 0, 0, 0, _ddm_profile(ddm_bands=3, mimo=0), 0)
+    expect(tdm_head[5] == 7 | 5 << 4, f"TDM header word 5 {tdm_head[5]:#x}")
+    offset = stages.snapshot_offset(_ddm_profile(ddm_bands=3, l_log2=6), build, 3, 5)
+    expect(offset == (3 * 64 * 4 * 4 + 5 * 8 * 4 * 4, 8 * 4 * 4), f"snapshot offset {offset}")
+
+
+def _ddm_setup(**changes):
+    build = Build(num_rx=4, range_max=256, list_depth=64)
+    profile = _ddm_profile(**{"cfar_alpha_d": 1200, **changes})
+    tables = Tables(build=build)
+    tables.set_range_window(0, hann_window(profile.n))
+    tables.set_doppler_window(0, hann_window(profile.loops))
+    return build, profile, tables
+
+
+def check_ddm_chain():
+    build, profile, tables = _ddm_setup()
+    m, f, x_count = profile.bands, profile.fold, build.num_rx
+
+    # targets past the TDM unambiguous speed (L / (2 NUM_TX) bins of L per chirp) and past F / 2
+    targets = [Target(30.3, 13.0, 6.0, 0.0, 3000), Target(70.6, -9.0, -10.0, 0.0, 1000)]
+    re, im = synth_samples(targets, profile, tables, build, noise=20.0, seed=5)
+    expect(re.shape == (32, 4, 128), f"DDM samples shaped {re.shape}")
+    result = run_frame(re, im, profile, tables, build, frame_number=9, slot=1)
+    expect(result.range_cube[0].shape == (128, 32, 4) and result.power.shape == (128, 8), "DDM cube and map shapes")
+    cells = {(d.range_bin, d.doppler_bin): a for d, a in zip(result.detections, result.angles)}
+    expect((30, 5) in cells and (71, 7) in cells, f"targets missing from {sorted(cells)[:20]}")
+    expect(cells[(30, 5)].gather.shift == 1 and cells[(71, 7)].gather.shift == 2, "q* of the targets")
+    expect(not cells[(30, 5)].ambiguous and not cells[(71, 7)].ambiguous, "clear targets are not ambiguous")
+    velocity = {(w[0] & 0x3FF, w[0] >> 16 & 0xFF) for w in result.records}
+    expect((30, 13) in velocity and (71, 23) in velocity, "records carry j + q* F")
+    expect(result.header[5] == 7 | 5 << 4 | 1 << 8 | 1 << 10 | 2 << 11, f"header word 5 {result.header[5]:#x}")
+    azimuth = [a.peaks[0].azimuth for (r, j), a in cells.items() if (r, j) == (30, 5)][0]
+    expect(abs(azimuth - 6 * 256) < 64, f"azimuth of the first target {azimuth}")
+
+    # cube bytes at the contract's offsets, from the natural-order transform
+    nat_re, nat_im, _ = stages.doppler(*result.range_cube, 5, profile.doppler_scale, tables.doppler_window[0])
+    data = result.doppler_cube_bytes()
+    plane = 32 * 4 * 4
+    for r, band, j, x in ((0, 0, 0, 0), (30, 1, 5, 2), (127, 3, 7, 3), (71, 2, 7, 1)):
+        offset = r * plane + ((j * m + band) * x_count + x) * 4
+        sample = stages.unpack_samples(data[offset:offset + 4], (1,))
+        expect(int(sample[0][0]) == nat_re[r, band * f + j, x] and int(sample[1][0]) == nat_im[r, band * f + j, x],
+               f"Doppler cube sample (r {r}, bin {band * f + j}, rx {x})")
+    range_data = result.range_cube_bytes()
+    for r, c, x in ((3, 17, 2), (100, 31, 3)):
+        offset = r * plane + (c * x_count + x) * 4
+        sample = stages.unpack_samples(range_data[offset:offset + 4], (1,))
+        expect(int(sample[0][0]) == result.range_bins[0][c, x, r], f"range cube sample ({r}, {c}, {x})")
+    expect(len(result.power_bytes()) == 128 * 8 * 4, "power map bytes")
+
+    # angle from the snapshot read at the contract's address
+    det = result.detections[0]
+    offset, length = stages.snapshot_offset(profile, build, det.range_bin, det.doppler_bin)
+    expect(length == m * x_count * 4, "snapshot length")
+    snap = stages.unpack_samples(data[offset:offset + length], (m * x_count,))
+    again = stages.angle_ddm(snap[0], snap[1], tables.cal_re[0], tables.cal_im[0], tables.chan_map[0], profile, 4)[0]
+    expect(again.peaks == result.angles[0].peaks and again.gather == result.angles[0].gather, "snapshot by address")
+
+    # TDM correction does not apply in a DDM frame
+    corrected = run_frame(re, im, profile.copy(tdm_en=1, tdm_step=700), tables, build, frame_number=9, slot=1)
+    expect(corrected.records == result.records and not corrected.tdm_overflow, "tdm_en ignored in DDM")
+
+    # compressed: 16 consecutive samples of a plane per block
+    packed = run_frame(re, im, profile.copy(compress=1), tables, build)
+    cube = packed.range_cube_bytes()
+    expect(len(cube) == 128 * 32 * 4 * 2 == len(packed.doppler_cube_bytes()), "compressed DDM cube sizes")
+    for r, block in ((0, 0), (30, 5), (127, 7)):
+        flat_re = result.range_cube[0][r].reshape(-1)[16 * block:16 * block + 16]
+        flat_im = result.range_cube[1][r].reshape(-1)[16 * block:16 * block + 16]
+        components = [int(v) for pair in zip(flat_re, flat_im) for v in pair]
+        exponent, mantissas, _ = bfp.encode_block(components)
+        offset = r * plane // 2 + 32 * block
+        expect(bfp.block_from_bytes(cube[offset:offset + 32]) == bfp.pack_block(exponent, mantissas),
+               f"compressed range block ({r}, {block})")
+    expect(np.array_equal(packed.power, stages.power_map(*packed.doppler_cube, profile.power_shift, 4)), "power")
+    det = packed.detections[0]
+    offset, length = stages.snapshot_offset(packed.profile, build, det.range_bin, det.doppler_bin)
+    expect(length == 32, "compressed snapshot of one block")
+    words = [bfp.block_from_bytes(packed.doppler_cube_bytes()[offset:offset + 32])]
+    snap_re, snap_im, _ = bfp.decode_row(words)
+    again = stages.angle_ddm(snap_re, snap_im, tables.cal_re[0], tables.cal_im[0], tables.chan_map[0], profile, 4)[0]
+    expect(again.peaks == packed.angles[0].peaks, "compressed snapshot by address")
+    found = {(d.range_bin, d.doppler_bin) for d in packed.detections}
+    expect((30, 5) in found and (71, 7) in found, "compressed frame finds both targets")
+
+    # ingress: L chirps of slot 0, then a recording of two frames
+    beats = ingress.beats_from_samples(re, im, num_tx=1)
+    beats += [ingress.Beat(b.cycle + 10 ** 6, b.port, b.user, b.last, b.data) for b in beats]
+    out = run_recording(beats, tables, profile, build)
+    expect([fr.status for fr in out.ingress.frames] == ["complete", "complete"], "two DDM frames")
+    expect(out.frames[0].records == result.records and out.frames[1].header[5] >> 8 & 1 == 1, "recorded frames")
+    expect(not out.frames[0].errors & stages.error_mask("slot_error"), "slot 0 is in sequence")
+
+    # a nonzero slot is out of sequence, a 33rd chirp is an excess chirp
+    slots = [0] * 32
+    slots[6] = 6
+    beats = ingress.beats_from_samples(re, im, slots=slots)
+    extra = ingress.beats_from_samples(re[:1], im[:1], num_tx=1, start_cycle=beats[-1].cycle + 1, frame_start=False)
+    framed = ingress.frame_ingress(beats + extra, build, ingress.all_granted(profile))
+    frame = framed.frames[0]
+    expect(frame.status == "complete" and frame.slot_error_chirps == {6} and framed.excess_chirps == 1,
+           f"slot error and excess chirp: {frame.status} {frame.slot_error_chirps} {framed.excess_chirps}")
+    expect(not frame.re[6].any() and np.array_equal(frame.re[7], re[7]), "the out-of-sequence chirp is zero")
+    tdm_profile = profile.copy(mimo=0)
+    framed = ingress.frame_ingress(beats, build, ingress.all_granted(tdm_profile))
+    expect(framed.frames[0].status == "open", "a TDM frame waits for L NUM_TX chirps")
+
+    # compare against dumps, one Doppler sample and one record changed
+    import io
+    observed = {"range_cube_bytes": result.range_cube_bytes(), "power_bytes": result.power_bytes(),
+                "records": [list(w) for w in result.records], "header": list(result.header)}
+    doppler = bytearray(result.doppler_cube_bytes())
+    offset = 30 * plane + ((5 * m + 1) * x_count + 2) * 4
+    doppler[offset] ^= 1
+    observed["doppler_cube_bytes"] = bytes(doppler)
+    observed["records"][0][0] ^= stages.FLAG_AMBIGUOUS
+    text = io.StringIO()
+    expect(compare.compare_frame(result, observed, out=text) == 2, f"two mismatches: {text.getvalue()}")
+    expect("doppler_cube (30, 5, 1, 2)" in text.getvalue() and "ambiguous" in text.getvalue(), text.getvalue())
+    text = io.StringIO()
+    packed_observed = {"range_cube_bytes": packed.range_cube_bytes(), "doppler_cube_bytes": packed.doppler_cube_bytes(),
+                       "power_bytes": packed.power_bytes(), "header": list(packed.header)}
+    expect(compare.compare_frame(packed, packed_observed, out=text) == 0, f"compressed DDM dumps {text.getvalue()}")
+
+
+def check_ddm_traffic():
+    build = Build()
+    profile = _ddm_profile(n_log2=9, l_log2=7, ddm_bands=2)
+    beats = traffic.frame_beats(profile, build, kept=10, records=13)
+    expect(beats == [131072, 131072 + 2048, 1 + 7, 131072, 10 * 8], f"raw DDM frame {beats}")
+    beats = traffic.frame_beats(profile.copy(compress=1), build, kept=10, records=13)
+    expect(beats == [65536, 65536 + 2048, 1 + 7, 65536, 10 * 4], f"compressed DDM frame {beats}")
+    small = _ddm_profile(compress=1)
+    beats = traffic.frame_beats(small, Build(num_rx=4), kept=3, records=0)
+    expect(beats == [1024, 1024 + 128, 1, 1024, 3], f"rx4 compressed DDM frame {beats}")
+
+    # bursts tile the cube and the power map once, runs at 512-byte steps
+    cases = ((Build(num_rx=4), small), (Build(num_rx=8), small.copy(compress=0, ddm_bands=3, l_log2=6)),
+             (build, profile.copy(ddm_bands=4, l_log2=8)))
+    for test_build, test_profile in cases:
+        bursts = traffic.ddm_bursts(test_profile, test_build)
+        size = test_profile.cube_bytes(test_build)
+        for client in ("cube", "fill", "write_back"):
+            spans = sorted(bursts[client])
+            expect(spans[0][0] == 0 and all(a + 32 * b == c for (a, b), (c, _) in zip(spans, spans[1:]))
+                   and spans[-1][0] + 32 * spans[-1][1] == size, f"{client} bursts tile the cube")
+            expect(all(offset % 256 == 0 for offset, _ in spans), f"{client} bursts aligned")
+        expect(all(b == 16 and a % 512 == 0 for a, b in bursts["fill"]), "16-beat fill bursts")
+        expect(all(b == 8 for _, b in bursts["cube"]), "8-beat tiles")
+        power = bursts["power"]
+        expect([a for a, _ in power] == [r * test_profile.fold * 4 for r in range(test_profile.n)]
+               and all(b == test_profile.fold // 8 for _, b in power), "power rows")
+    expect(traffic.frame_beats(Profile(n_log2=9, l_log2=5), build, 10, 13)[0] == 393216, "TDM frame unchanged")
+
+
+
+
+def check_ddm_figures(quick):
+    build, profile, tables = _ddm_setup(range_scale=0x7F, doppler_scale=0x1F, power_shift=0, cfar_alpha_d=600)
+    if not quick:
+        build = Build(range_max=512)
+        # Empty bands {0, 1, 3, 7} meet any rotation of themselves in one band at most. Each transmitter
+        # gets 1/12 of the ADC range, so the weak target needs a lighter scaling schedule than in TDM.
+        profile = profile.copy(n_log2=9, l_log2=7, ddm_bands=4, range_scale=0xFF, doppler_scale=0x0F,
+                               power_shift=4, tx_enable=0xFFF, tx_band=(2, 4, 5, 6, 8, 9, 10, 11, 12, 13, 14, 15))
+        tables = Tables(build=build)
+        tables.set_range_window(0, hann_window(profile.n))
+        tables.set_doppler_window(0, hann_window(profile.loops))
+    expect(profile.is_valid(build), "figure profile valid")
+    n, loops, m, f = profile.n, profile.loops, profile.bands, profile.fold
+
+    # the scene: every enabled transmitter in every chirp with its band phase, disabled ones silent
+    one = Target(17.0, 3.0, 2.0, 0.0, 1000.0)
+    re, im = synth_samples([one], profile.copy(), tables, build, noise=0.0)
+    chan_map = tables.chan_map[0]
+    for c, x, k in ((0, 0, 0), (5, 1, 9), (loops - 1, 3, n - 1)):
+        value = 0
+        for tx in range(12):
+            if profile.tx_enable >> tx & 1:
+                v = tx * build.num_rx + x
+                turns = (17 * k / n + 3 * c / loops + profile.tx_band[tx] * c / m + 2 * (chan_map[v] & 0x3F) / 64)
+                value += 1000 * np.exp(2j * np.pi * turns)
+        expect(abs(re[c, x, k] - value.real) <= 0.5 and abs(im[c, x, k] - value.imag) <= 0.5,
+               f"DDM scene sample ({c}, {x}, {k})")
+    silent = synth_samples([one], profile.copy(tx_enable=0), tables, build, noise=0.0)
+    expect(not silent[0].any() and not silent[1].any(), "no transmitter enabled, no signal")
+
+    # float64 fold-major cube against a plain transform of its own range cube
+    strong = Target(n * 0.2 + 0.3, 2.0 * f + 3.4, 5.3, 0.0, 16000 / bin(profile.tx_enable).count("1"))
+    weak = Target(n * 0.08 + 0.6, -loops * 0.3, -8.0, 0.0, strong.amplitude / 1000)
+    re, im = synth_samples([strong, weak], profile, tables, build, noise=0.5, seed=6)
+    reference = float_chain(re, im, profile, tables, build)
+    window = tables.doppler_window[0][:loops] / 32768.0
+    gain = 2.0 ** -bin(profile.doppler_scale & (loops - 1)).count("1")
+    natural = np.fft.fft(reference.range_cube * window[None, :, None], axis=1) * gain
+    for band, j in ((0, 0), (m - 1, f - 1), (1, 3)):
+        expect(np.allclose(reference.doppler_cube[:, j * m + band], natural[:, band * f + j]), f"float row {j * m + band}")
+    want_power = (np.abs(natural) ** 2).reshape(n, m, f, build.num_rx).sum(axis=(1, 3)) / 2.0 ** profile.power_shift
+    expect(np.allclose(reference.power, want_power), "float folded power")
+
+    # accuracy of the bit-true chain on the fold-major cube, and both targets found at j + q* F
+    cells = [(round(t.range_bin), round(t.doppler_bin) % loops) for t in (strong, weak)]
+    result, figures, found = requirement_figures(re, im, profile, tables, cells, build)
+    expect(figures.passes(), f"DDM accuracy: {figures.report()}")
+    expect(all(found), f"DDM targets 60 dB apart not both detected: {found}")
+    strongest = [a for d, a in zip(result.detections, result.angles) if (d.range_bin, d.doppler_bin) == (
+        cells[0][0], cells[0][1] % f)]
+    expect(strongest and strongest[0].doppler_offset == cells[0][1] // f * f and not strongest[0].ambiguous,
+           "strong target's q* and flag")
+    return figures.report()
+
+
 def run_all(quick=False):
     """Run every check, print one line each, return 0 when all pass."""
     checks = [
@@ -1009,6 +1533,13 @@ def run_all(quick=False):
         ("compressed chain", check_compressed_chain),
         ("repair through an aborted frame", check_abort_repair),
         ("float64 figures", lambda: check_figures(quick)),
+        ("DDM profile and registers", check_ddm_profile),
+        ("DDM Doppler and folded power", check_ddm_doppler),
+        ("DDM CFAR on rows of F cells", check_ddm_cfar),
+        ("DDM gather, band decision and walk", check_ddm_angle),
+        ("DDM chain, cube layout and ingress", check_ddm_chain),
+        ("DDM memory traffic", check_ddm_traffic),
+        ("DDM float64 scene and figures", lambda: check_ddm_figures(quick)),
     ]
     failed = 0
     for name, check in checks:
