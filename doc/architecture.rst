@@ -261,7 +261,7 @@ The cube is ``[range][chirp][receive channel]`` with a plane of ``P = L * NUM_RX
 Doppler engine
 ~~~~~~~~~~~~~~
 
-A DDM plane has ``L * NUM_RX`` samples, a sixth of a TDM plane of the same ``L``. Filled alone it would pay a read latency every 512 beats raw and 256 compressed at the DDM profile, about 76% useful plane reads compressed by the estimate in the design review. In DDM a plane buffer therefore holds a run of ``DDM_RUN_PLANES`` = 8 consecutive planes ``8i`` to ``8i + 7``. They are contiguous in DRAM, so fill reads the run as one region of ``8 * P`` bytes in 16-beat bursts at 512-byte steps, and write-back drains it the same way. A run is at least 4 KiB raw and 2 KiB compressed, a whole number of bursts, which also covers planes smaller than one burst (256 bytes compressed in the 4-channel build at ``L = 32``). A run fills at most two thirds of a buffer in every build, because ``NUM_VCH = 12 * NUM_RX``. A compressed run pays one latency per 2,048 beats, so DDM runs need no pairing.
+A DDM plane has ``L * NUM_RX`` samples, a twelfth of a TDM plane of the same ``L``. Filled alone it would pay a read latency every 512 beats raw and 256 compressed at the DDM profile, about 76% useful plane reads compressed by the estimate in the design review. In DDM a plane buffer therefore holds a run of ``DDM_RUN_PLANES`` = 8 consecutive planes ``8i`` to ``8i + 7``. They are contiguous in DRAM, so fill reads the run as one region of ``8 * P`` bytes in 16-beat bursts at 512-byte steps, and write-back drains it the same way. A run is at least 4 KiB raw and 2 KiB compressed, a whole number of bursts, which also covers planes smaller than one burst (256 bytes compressed in the 4-channel build at ``L = 32``). A run fills at most two thirds of a buffer in every build, because ``NUM_VCH = 12 * NUM_RX``. A compressed run pays one latency per 2,048 beats, so DDM runs need no pairing.
 
 Compute goes through the eight planes of a buffer in order. The window and FFT are those of TDM, each receive channel taking the place of a virtual channel, and the TDM-MIMO correction is bypassed whatever ``tdm_en`` says. The watermark moves by eight range bins, once all write-back bursts of the run and all eight power rows have their B responses. ``N`` is a multiple of 8 in every legal profile, so a run never crosses a frame.
 

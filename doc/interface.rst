@@ -271,7 +271,7 @@ The point-cloud ring occupies ``RING_SIZE`` bytes from ``RING_BASE``. Each frame
    * - 3
      - cell power
 
-Record flags: bit 25 is set on the first record of a detection that has a second record, and bit 26 is set when the angle calculation of the detection saturated. Bit 27 is the ambiguity flag of a DDM detection (see Angle), set or clear on both of its records alike, and is 0 in a TDM frame. In a DDM frame the Doppler bin is ``j + q* * F`` and the cell power is the folded power.
+Record flags: bit 25 is set on the first record of a detection that has a second record, and bit 26 is set when the angle calculation of the detection saturated. Bit 27 is the ambiguity flag of a DDM detection (see Angle), set or clear on both of its records alike, and is 0 in a TDM frame. In a DDM frame the Doppler bin is ``j + q* * F`` and the cell power is the folded power. A DDM bin is one of ``L`` bins over the chirp rate, while a TDM bin is one of ``L`` bins over the loop rate of ``NUM_TX`` chirps, so at the same ``L`` and chirp period a DDM bin spans ``NUM_TX`` times the speed of a TDM bin. Software tells the two apart by bit 10 of header word 5.
 
 Ring pointers
 ~~~~~~~~~~~~~
