@@ -188,7 +188,7 @@ module sgr_pcloud
   header_t                   header;
   logic       [2*HALF_W-1:0] header_bits;
   err_flags_t                header_err;
-  // Only the sizes and the compress bit of the profile go into the header
+  // Only the sizes, the compress bit and the MIMO mode of the profile go into the header
   /* verilator lint_off UNUSEDSIGNAL */
   profile_t                  frame_prof;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -209,7 +209,9 @@ module sgr_pcloud
     header.errors = 32'(header_err);
     header.profile = {
       slot_runs_i[frame_slot_q],
-      6'd0,
+      2'd0,
+      (frame_prof.mimo == MIMO_DDM) ? frame_prof.ddm_bands : 3'd0,
+      frame_prof.mimo,
       frame_prof.compress,
       frame_slot_q,
       frame_prof.l_log2,

@@ -155,9 +155,13 @@ module tb_pcloud;
     int unsigned n_log2;
     int unsigned l_log2;
     bit          compress;
+    bit          mimo;
+    int unsigned ddm_bands;
   } frame_t;
 
   frame_t   sent_frames[$];
+  bit       ddm_run;  // +ddm: DDM frames and ambiguity flags
+  int unsigned flagged_records = 0;
   record_t  sent_records[$];
   int unsigned published_frames = 0;
   int unsigned consumed_frames = 0;
@@ -196,6 +200,7 @@ module tb_pcloud;
         if (ring_word(at + 12) != f.dropped) fail("dropped count");
         if (ring_word(at + 16) != f.errors) fail($sformatf("errors %h, expected %h", ring_word(at + 16), f.errors));
         if (ring_word(at + 20) != (f.n_log2 | (f.l_log2 << 4) | (f.slot << 8) | (f.compress << 9)
+                                   | (f.mimo << 10) | ((f.mimo ? f.ddm_bands : 0) << 11)
                                    | (f.runs << 16))) begin
           fail($sformatf("profile word %h", ring_word(at + 20)));
         end
@@ -263,11 +268,18 @@ module tb_pcloud;
       f.sat        = (n % 4 == 1) ? 1000 + n : 0;
       f.runs       = (n % 3 == 2) ? 65535 - n : n;
       f.compress   = (n % 4 >= 2);
+      // With +ddm most frames are DDM. A TDM frame then carries band fields that the header must not show.
+      f.mimo       = ddm_run && (n % 3 != 1);
+      f.ddm_bands  = ddm_run ? (f.mimo ? 2 + n % 3 : 7 - n % 4) : 0;
       wait (sent_frames.size() < 8);
       // The slot's context and status belong to this frame until its header is out
       ctx[f.slot].prof.n_log2 = NLOG2_W'(f.n_log2);
       ctx[f.slot].prof.l_log2 = NLOG2_W'(f.l_log2);
       ctx[f.slot].prof.compress = f.compress;
+      ctx[f.slot].prof.mimo = mimo_e'(f.mimo);
+      ctx[f.slot].prof.ddm_bands = 3'(f.ddm_bands);
+      ctx[f.slot].prof.ddm_ambig_shift = ddm_run ? 5'(n) : '0;
+      ctx[f.slot].prof.tx_enable = ddm_run ? NUM_TX'(12'hA5F) : '0;
       // cube_format on some frames, and reserved bits that the header must not carry
       slot_err[f.slot]        = err_flags_t'(16'(n % 3 == 0 ? 16'h0004 : 16'h0000)
                                              | 16'(n % 5 == 1 ? 16'h0800 : 16'h0000)
@@ -287,6 +299,9 @@ module tb_pcloud;
       for (int i = 0; i < count; i++) begin
         beat.kind = TOKEN_ENTRY;
         beat.rec  = record_t'({$urandom, $urandom, $urandom, $urandom});
+        // ambiguity flag of the angle engine, only in a DDM frame
+        if (ddm_run) beat.rec.flags[2] = f.mimo && (i % 2 == 0);
+        if (beat.rec.flags[2]) flagged_records++;
         sent_records.push_back(beat.rec);
         send(beat);
       end
@@ -317,6 +332,7 @@ module tb_pcloud;
   end
 
   initial begin
+    ddm_run   = $test$plusargs("ddm");
     ctx       = '0;
     slot_err  = '0;
     slot_sat  = '0;
@@ -335,6 +351,7 @@ module tb_pcloud;
     produce();
     wait (consumed_frames == FRAMES);
     if (full_cycles == 0) fail("the ring never filled, so the stall was not exercised");
+    if (ddm_run && flagged_records == 0) fail("no record with the ambiguity flag");
     $display("%0d frames, ring full for %0d cycles", FRAMES, full_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
