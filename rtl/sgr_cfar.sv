@@ -40,7 +40,6 @@ module sgr_cfar
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
-    SEQ_PREP,
     SEQ_WAIT,
     SEQ_RUN
   } seq_state_e;
@@ -122,31 +121,34 @@ module sgr_cfar
   );
 
   // ROW SEQUENCER
-  // Only the size and CFAR fields of the profile are used here
+  // Only the size, mode and CFAR fields of the profile are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  profile_t              prof;
+  profile_t               prof;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [ROWS_W-1:0] range_size;
-  logic     [  LOOP_W:0] loops;
-  logic     [       5:0] margin;  // rows needed on each side of the row under decision
-  logic     [       5:0] reach;  // guard and training rows on one side
+  logic     [ ROWS_W-1:0] range_size;
+  logic     [NLOG2_W-1:0] row_log2;
+  logic     [   LOOP_W:0] row_cells;  // L, or the fold F = L / M in a DDM frame
+  logic     [        5:0] margin;  // rows needed on each side of the row under decision
+  logic     [        5:0] reach;  // guard and training rows on one side
 
-  assign prof       = ctx_i[head.slot].prof;
+  assign prof = ctx_i[head.slot].prof;
   assign range_size = ROWS_W'(1) << prof.n_log2;
-  assign loops      = (LOOP_W + 1)'(1) << prof.l_log2;
-  assign reach      = 6'(prof.cfar_gr) + 6'(prof.cfar_tr);
-  assign margin     = (reach == '0) ? 6'd1 : reach;
+  assign row_log2 = (prof.mimo == MIMO_DDM) ? prof.l_log2 - NLOG2_W'(prof.ddm_bands) : prof.l_log2;
+  assign row_cells = (LOOP_W + 1)'(1) << row_log2;
+  assign reach = 6'(prof.cfar_gr) + 6'(prof.cfar_tr);
+  assign margin = (reach == '0) ? 6'd1 : reach;
 
   seq_state_e               seq_q;
   logic       [RANGE_W-1:0] row_q;
   logic       [ SLOT_W-1:0] row_slot_q;
   logic                     lanes_idle;
   logic                     local_idle;
+  logic                     local_finish;
   logic                     row_start;
   logic                     row_done;
   logic       [  SEQ_W-1:0] rows_in;
 
-  // ROW PARAMETERS, SET IN SEQ_PREP
+  // ROW PARAMETERS
   logic       [ SLOT_W-1:0] slot_prev_q;
   logic       [ SLOT_W-1:0] slot_next_q;
   logic       [  SLOTS-1:0] train_mask_q;
@@ -161,13 +163,22 @@ module sgr_cfar
   logic       [        2:0] guard_q;
   logic       [        4:0] train_q;
 
+  logic                     prep;
+  logic       [RANGE_W-1:0] prep_row;
+  logic       [ SLOT_W-1:0] prep_slot;
   logic       [  SLOTS-1:0] train_mask;
   logic                     lead_used;
   logic                     trail_used;
   logic       [ ROWS_W-1:0] row_reach;
 
-  assign row_reach  = ROWS_W'(row_q) + ROWS_W'(reach);
-  assign lead_used  = (ROWS_W'(row_q) >= ROWS_W'(reach));
+  // The parameters of the next row are set in the cycle in which the frame is taken or the
+  // previous row issues its last read, so that a short row (8 cells in a DDM frame) loses
+  // only one cycle between rows.
+  assign prep       = ((seq_q == SEQ_IDLE) && head_valid) || (row_done && !last_row_q);
+  assign prep_row   = (seq_q == SEQ_IDLE) ? '0 : row_q + 1'b1;
+  assign prep_slot  = (seq_q == SEQ_IDLE) ? head.base_slot : slot_next_q;
+  assign row_reach  = ROWS_W'(prep_row) + ROWS_W'(reach);
+  assign lead_used  = (ROWS_W'(prep_row) >= ROWS_W'(reach));
   assign trail_used = (row_reach < range_size);
 
   // Slot s holds row r + o with o = (s - slot of r) mod SLOTS, or row
@@ -176,8 +187,8 @@ module sgr_cfar
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       logic [SLOT_W-1:0] ahead;
       logic [SLOT_W-1:0] behind;
-      ahead  = (slot >= 32'(row_slot_q)) ? SLOT_W'(slot - 32'(row_slot_q))
-                                          : SLOT_W'(slot + SLOTS - 32'(row_slot_q));
+      ahead  = (slot >= 32'(prep_slot)) ? SLOT_W'(slot - 32'(prep_slot))
+                                         : SLOT_W'(slot + SLOTS - 32'(prep_slot));
       behind = SLOT_W'(SLOTS) - ahead;
       train_mask[slot] = (trail_used && (6'(ahead) > 6'(prof.cfar_gr)) && (6'(ahead) <= reach))
                       || (lead_used && (ahead != '0) && (6'(behind) > 6'(prof.cfar_gr))
@@ -188,7 +199,7 @@ module sgr_cfar
   assign rows_in = wr_seq_q - head.base_seq;
   assign row_start  = (seq_q == SEQ_WAIT) && lanes_idle && local_idle
                    && (SEQ_W'(rows_needed_q) <= rows_in);
-  assign row_done = (seq_q == SEQ_RUN) && lanes_idle && local_idle;
+  assign row_done = (seq_q == SEQ_RUN) && lanes_idle && (local_idle || local_finish);
   assign head_pop = row_done && last_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,32 +221,31 @@ module sgr_cfar
       guard_q       <= '0;
       train_q       <= '0;
     end else begin
+      if (prep) begin
+        row_q <= prep_row;
+        row_slot_q <= prep_slot;
+        slot_prev_q <= (prep_slot == '0) ? SLOT_W'(SLOTS - 1) : prep_slot - 1'b1;
+        slot_next_q <= (32'(prep_slot) == SLOTS - 1) ? '0 : prep_slot + 1'b1;
+        train_mask_q <= train_mask;
+        rank_q        <= (lead_used && trail_used) ? RANK_W'(prof.cfar_os_k)
+                                                   : RANK_W'((7'(prof.cfar_os_k) + 1'b1) >> 1);
+        prev_valid_q <= (prep_row != '0);
+        next_valid_q <= (ROWS_W'(prep_row) + 1'b1 != range_size);
+        first_row_q <= (prep_row == '0);
+        last_row_q <= (ROWS_W'(prep_row) + 1'b1 == range_size);
+        rows_needed_q <= (ROWS_W'(prep_row) + ROWS_W'(margin) + 1'b1 < range_size)
+                       ? ROWS_W'(prep_row) + ROWS_W'(margin) + 1'b1 : range_size;
+        loop_mask_q <= LOOP_W'(row_cells - 1'b1);
+        words_q <= (WORD_W + 1)'(row_cells >> 1);
+        guard_q <= prof.cfar_gd;
+        train_q <= prof.cfar_td;
+      end
+
       unique case (seq_q)
         SEQ_IDLE: begin
           if (head_valid) begin
-            row_q      <= '0;
-            row_slot_q <= head.base_slot;
-            seq_q      <= SEQ_PREP;
+            seq_q <= SEQ_WAIT;
           end
-        end
-
-        SEQ_PREP: begin
-          slot_prev_q <= (row_slot_q == '0) ? SLOT_W'(SLOTS - 1) : row_slot_q - 1'b1;
-          slot_next_q <= (32'(row_slot_q) == SLOTS - 1) ? '0 : row_slot_q + 1'b1;
-          train_mask_q <= train_mask;
-          rank_q        <= (lead_used && trail_used) ? RANK_W'(prof.cfar_os_k)
-                                                     : RANK_W'((7'(prof.cfar_os_k) + 1'b1) >> 1);
-          prev_valid_q <= (row_q != '0);
-          next_valid_q <= (ROWS_W'(row_q) + 1'b1 != range_size);
-          first_row_q <= (row_q == '0);
-          last_row_q <= (ROWS_W'(row_q) + 1'b1 == range_size);
-          rows_needed_q <= (ROWS_W'(row_q) + ROWS_W'(margin) + 1'b1 < range_size)
-                         ? ROWS_W'(row_q) + ROWS_W'(margin) + 1'b1 : range_size;
-          loop_mask_q <= LOOP_W'(loops - 1'b1);
-          words_q <= (WORD_W + 1)'(loops >> 1);
-          guard_q <= prof.cfar_gd;
-          train_q <= prof.cfar_td;
-          seq_q <= SEQ_WAIT;
         end
 
         SEQ_WAIT: begin
@@ -246,21 +256,16 @@ module sgr_cfar
 
         default: begin
           if (row_done) begin
-            if (last_row_q) begin
-              seq_q <= SEQ_IDLE;
-            end else begin
-              row_q      <= row_q + 1'b1;
-              row_slot_q <= slot_next_q;
-              seq_q      <= SEQ_PREP;
-            end
+            seq_q <= last_row_q ? SEQ_IDLE : SEQ_WAIT;
           end
         end
       endcase
     end
   end
 
-  // Rows older than r - margin of the frame under decision are free. The
-  // register delays the release by a cycle, which only makes it later.
+  // Rows older than r - margin of the frame under decision are free. The row
+  // moves on in the cycle in which the previous row's last read is issued, and
+  // that read takes its bank two edges before a released slot can be written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_seq_q <= '0;
@@ -357,6 +362,7 @@ module sgr_cfar
     .guard_i       (guard_q),
     .train_i       (train_q),
     .idle_o        (local_idle),
+    .finish_o      (local_finish),
     .rd_en_o       (row_req),
     .rd_slot_o     (row_slot),
     .rd_word_o     (row_word),
@@ -572,6 +578,8 @@ module sgr_cfar
       (row_start && ctx_i[head.slot].prof.cfar_range_en) |-> (rank_q != '0) && (32'(rank_q) <= $countones
       (train_mask_q)))
   `SGR_ASSERT(window_fits, row_start |-> 32'(margin) <= GUARD_MAX + TRAIN_MAX)
+  `SGR_ASSERT(row_fits_doppler_window,
+              row_start |-> 32'(words_q) * 2 >= 2 * (32'(guard_q) + 32'(train_q)) + 1)
   `SGR_ASSERT(input_stable, (pow_valid_i && !pow_ready_o) |=> (pow_valid_i && $stable(pow_i)))
   `SGR_ASSERT(output_stable, (det_valid_o && !det_ready_i) |=> (det_valid_o && $stable(det_o)))
 

@@ -10,7 +10,7 @@ module sgr_cfar_lanes
   input logic rst_ni,
   // ROW START
   input logic start_i,
-  input logic [WORD_W:0] words_i,  // L / 2
+  input logic [WORD_W:0] words_i,  // cells in the row / 2
   input logic [SLOTS-1:0] mask_i,  // training slots of the row
   input logic [RANK_W-1:0] rank_i,
   output logic idle_o,  // every column read of the row issued

@@ -21,10 +21,11 @@ module sgr_cfar_local
   input  logic                            next_valid_i,    // row r + 1 is in the frame
   input  logic                            first_row_i,
   input  logic                            last_row_i,
-  input  logic [ LOOP_W-1:0]              loop_mask_i,     // L - 1
+  input  logic [ LOOP_W-1:0]              loop_mask_i,     // cells in the row - 1
   input  logic [        2:0]              guard_i,
   input  logic [        4:0]              train_i,
   output logic                            idle_o,          // every read of the row issued
+  output logic                            finish_o,        // the last read of the row issues now
   // ROW READS
   output logic                            rd_en_o,
   output logic [ SLOT_W-1:0]              rd_slot_o,
@@ -209,6 +210,7 @@ module sgr_cfar_local
   assign rd_word_o = WORD_W'(op_cell >> 1);
   assign issue     = rd_en_o && rd_grant_i;
   assign idle_o    = (state_q == ISSUE_IDLE);
+  assign finish_o  = issue && op_last && (state_q == ISSUE_WORD) && (word_q == word_mask);
 
   always_comb begin
     unique case (op)

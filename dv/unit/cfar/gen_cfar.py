@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from sgr_model.cfar import cfar  # noqa: E402
-from sgr_model.params import Build, Profile  # noqa: E402
+from sgr_model.params import MIMO_DDM, NUM_TX, Build, Profile  # noqa: E402
 from sgr_model.stages import detection_list  # noqa: E402
 
 NO_RESET = 0xFFFFFFFF
@@ -38,6 +38,70 @@ def random_profile(rng, mode, enables, n_log2=None, l_log2=None):
                    cfar_alpha_r=int(rng.integers(128, 4000)))
 
 
+def ddm_profile(rng, mode, enables, n_log2, fold, **cfar):
+    """A DDM profile whose rows have the given fold, with a random band count and a valid band plan."""
+    bands_log2 = int(rng.choice([b for b in (2, 3, 4) if 5 <= fold.bit_length() - 1 + b <= 8]))
+    bands = 1 << bands_log2
+    used = int(rng.integers(1, min(bands - 1, NUM_TX) + 1))
+    tx_band = [0] * NUM_TX
+    for k in range(used):
+        tx_band[k] = k  # one run of used bands, so every rotation of the empty run differs
+    gd = int(rng.integers(0, min(5, (fold - 1) // 2)))
+    td = int(rng.integers(1, min(16, (fold - 1) // 2 - gd) + 1))
+    tr = int(rng.integers(1, 17))
+    values = dict(n_log2=n_log2, l_log2=fold.bit_length() - 1 + bands_log2, mimo=MIMO_DDM, ddm_bands=bands_log2,
+                  tx_enable=(1 << used) - 1, tx_band=tuple(tx_band), cfar_doppler_en=enables & 1,
+                  cfar_range_en=enables >> 1 & 1, cfar_peak_en=enables >> 2 & 1, cfar_mode=mode, cfar_gd=gd,
+                  cfar_td=td, cfar_gr=int(rng.integers(0, 5)), cfar_tr=tr, cfar_os_k=int(rng.integers(1, 2 * tr + 1)),
+                  cfar_alpha_d=int(rng.integers(64, 1200)), cfar_alpha_r=int(rng.integers(128, 4000)))
+    values.update(cfar)
+    return Profile(**values)
+
+
+def ddm_frames(rng, make):
+    """DDM rows of 8, 16 and 64 cells, every mode and test, range edges, TDM neighbours and the rate."""
+    # every Doppler mode with the wrap, alone and with the other tests
+    for fold in (8, 16, 64):
+        for mode in (0, 1, 2):
+            for enables in (1, 7):
+                yield make(ddm_profile(rng, mode, enables, 7, fold))
+
+    # ordered statistic and local peak, range edges with the largest and the smallest window
+    for fold in (8, 16, 64):
+        for enables in (2, 4, 6):
+            yield make(ddm_profile(rng, int(rng.integers(0, 3)), enables, 7, fold))
+    for gr, tr, os_k in ((4, 16, 32), (4, 16, 1), (0, 1, 1), (0, 1, 2)):
+        for fold, enables in ((8, 3), (16, 6), (64, 7)):
+            profile = ddm_profile(rng, int(rng.integers(0, 3)), enables, 7, fold, cfar_gr=gr, cfar_tr=tr,
+                                  cfar_os_k=os_k)
+            yield make(profile, ready_percent=90)
+
+    # the widest Doppler window that each short row allows
+    for fold, gd, td in ((8, 0, 3), (8, 2, 1), (16, 4, 3), (16, 0, 7)):
+        yield make(ddm_profile(rng, int(rng.integers(0, 3)), 7, 7, fold, cfar_gd=gd, cfar_td=td))
+
+    # every cell a detection, past the list depth in every build, under backpressure
+    yield make(ddm_profile(rng, 0, 0, 10, 8), ready_percent=15)
+
+    # back to back, DDM rows in the row memory beside TDM rows of another length
+    yield make(ddm_profile(rng, 0, 7, 7, 8), gap_percent=0, back_to_back=1)
+    yield make(random_profile(rng, 1, 7, l_log2=8), gap_percent=0, back_to_back=1)
+    yield make(ddm_profile(rng, 2, 3, 7, 16), gap_percent=0, back_to_back=1)
+    yield make(ddm_profile(rng, 1, 5, 8, 64), gap_percent=0, back_to_back=1)
+    yield make(random_profile(rng, 0, 7, l_log2=5), gap_percent=0, back_to_back=1)
+    yield make(ddm_profile(rng, 0, 7, 7, 8), gap_percent=0, back_to_back=1)
+
+    # reset in mid-frame, then a DDM frame from the first cycle after reset
+    yield make(ddm_profile(rng, 2, 7, 8, 16), reset_at=int(rng.integers(500, 1500)))
+    yield make(ddm_profile(rng, 0, 7, 7, 8), gap_percent=0)
+
+    # sustained rate with every test on and the widest windows, rows back to back
+    for fold, gd, td, n_log2 in ((8, 0, 3, 10), (16, 0, 7, 10), (64, 2, 16, 8)):
+        rate = ddm_profile(rng, 1, 7, n_log2, fold, cfar_gd=gd, cfar_td=td, cfar_gr=2, cfar_tr=16, cfar_os_k=24,
+                           cfar_alpha_d=600, cfar_alpha_r=1500)
+        yield make(rate, gap_percent=0, ready_percent=100, rate=1)
+
+
 def ca_frames(rng, make):
     """Doppler CA test alone or no test, with the driving cases of the full set."""
     for gd, td, alpha, l_log2 in ((1, 4, 700, 5), (4, 16, 300, 6), (0, 1, 1024, 5), (2, 8, 0xFFFF, 8)):
@@ -63,6 +127,9 @@ def frames(rng, which):
 
     if which == "ca":
         yield from ca_frames(rng, make)
+        return
+    if which == "ddm":
+        yield from ddm_frames(rng, make)
         return
 
     # every mode and test combination
@@ -97,7 +164,7 @@ def frames(rng, which):
 
 def power_frame(rng, frame):
     profile = frame.profile
-    n, loops = profile.n, profile.loops
+    n, loops = profile.n, profile.doppler_cells
     style = frame.number % 3
     if style == 0:
         power = rng.integers(0, 4, size=(n, loops))  # ties everywhere
@@ -141,7 +208,7 @@ def main():
                       profile.cfar_range_en, profile.cfar_peak_en, profile.cfar_mode, profile.cfar_gd,
                       profile.cfar_td, profile.cfar_gr, profile.cfar_tr, profile.cfar_os_k, profile.cfar_alpha_d,
                       profile.cfar_alpha_r, frame.gap_percent, frame.ready_percent, frame.reset_at, frame.rate,
-                      frame.back_to_back)
+                      frame.back_to_back, profile.mimo, profile.ddm_bands)
             frames_file.write("frame " + " ".join(f"{v:x}" for v in fields) + "\n")
             for value in power.reshape(-1):
                 frames_file.write(f"{int(value):x}\n")

@@ -74,6 +74,7 @@ module tb_cfar_list;
 
   expect_t expected[$];
   bit ended[int unsigned];  // END token seen, or frame cut by reset
+  longint unsigned end_cycle[int unsigned];
   int unsigned checked = 0;
 
   task automatic load_expected(string path);
@@ -130,7 +131,10 @@ module tb_cfar_list;
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
       expect_t e;
-      if (out_beat.kind == TOKEN_END) ended[out_beat.frame] = 1'b1;
+      if (out_beat.kind == TOKEN_END) begin
+        ended[out_beat.frame] = 1'b1;
+        end_cycle[out_beat.frame] = cycle;
+      end
       if (out_beat.kind == TOKEN_START && start_due(out_beat.frame)) begin
         while (!(expected[0].kind == 0 && expected[0].frame[FRAME_W-1:0] == out_beat.frame)) begin
           e = expected.pop_front();
@@ -223,6 +227,8 @@ module tb_cfar_list;
     int unsigned reset_at;
     int unsigned rate;
     int unsigned back_to_back;
+    int unsigned mimo;
+    int unsigned ddm_bands;
   } frame_opt_t;
 
   int unsigned last_on_slot[2];
@@ -251,6 +257,8 @@ module tb_cfar_list;
     c.prof.cfar_os_k       = f.os_k[5:0];
     c.prof.cfar_alpha_d    = f.alpha_d[15:0];
     c.prof.cfar_alpha_r    = f.alpha_r[15:0];
+    c.prof.mimo            = mimo_e'(f.mimo[0]);
+    c.prof.ddm_bands       = f.ddm_bands[2:0];
     ctx[f.slot]            = c;
   endtask
 
@@ -281,7 +289,7 @@ module tb_cfar_list;
     ) == 1 && word == "frame") begin
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               f.slot,
               f.number,
               f.n_log2,
@@ -301,12 +309,14 @@ module tb_cfar_list;
               f.ready_percent,
               f.reset_at,
               f.rate,
-              f.back_to_back
-          ) != 20) begin
+              f.back_to_back,
+              f.mimo,
+              f.ddm_bands
+          ) != 22) begin
         $fatal(1, "TEST FAILED frame line not parsed");
       end
       rows  = 1 << f.n_log2;
-      loops = 1 << f.l_log2;
+      loops = 1 << (f.mimo != 0 ? f.l_log2 - f.ddm_bands : f.l_log2);
 
       // A slot's context changes only after its previous frame has left the list
       while (used_slot[f.slot] && !ended.exists(last_on_slot[f.slot])) @(negedge clk);
@@ -317,7 +327,8 @@ module tb_cfar_list;
       used_slot[f.slot]    = 1'b1;
       set_context(f);
       frame_name[f.number] = $sformatf(
-          "%s doppler %0d range %0d peak %0d, Gr %0d Tr %0d k %0d",
+          "%s%s doppler %0d range %0d peak %0d, Gr %0d Tr %0d k %0d",
+          f.mimo != 0 ? $sformatf("DDM F %0d, ", 1 << (f.l_log2 - f.ddm_bands)) : "",
           f.mode == 0 ? "CA" : f.mode == 1 ? "GO" : "SO",
           f.doppler_en,
           f.range_en,
@@ -369,11 +380,14 @@ module tb_cfar_list;
       pow_valid = 1'b0;
       if (cut) rst_n = 1'b1;  // the next frame is offered in the first cycle out of reset
 
+      // The rate runs from the first cell in to the END token out, so the rows that the
+      // row memory takes ahead of the decisions do not flatter it.
       if (f.rate) begin
-        cycles_per_cell = real'(cycle - first_cycle) / real'(rows * loops - 1);
+        while (!ended.exists(f.number)) @(negedge clk);
+        cycles_per_cell = real'(end_cycle[f.number] - first_cycle) / real'(rows * loops);
         $display(
-            "sustained rate %0.3f cycles per cell over %0d cells, every test on, Tr %0d, Td %0d, L %0d",
-            cycles_per_cell, rows * loops, f.tr, f.td, loops);
+            "sustained rate %0.3f cycles per cell over %0d cells, every test on, Tr %0d, Td %0d, %s %0d",
+            cycles_per_cell, rows * loops, f.tr, f.td, f.mimo != 0 ? "F" : "L", loops);
         if (cycles_per_cell > RATE_LIMIT)
           fail($sformatf("rate %0.3f cycles per cell above %0.1f", cycles_per_cell, RATE_LIMIT));
       end

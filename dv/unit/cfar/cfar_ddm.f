@@ -1,0 +1,4 @@
+// pre: python3 -B $ROOT/dv/unit/cfar/gen_cfar.py $BUILD 4096 ddm
+// plusargs: +dir=$BUILD
+--top-module tb_cfar_list
+dv/unit/cfar/tb_cfar_list.sv
