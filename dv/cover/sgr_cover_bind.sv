@@ -24,9 +24,9 @@ bind sgr_cfar sgr_cover_cfar #(
 ) cover_cfar_ca (
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
-  .row_prepare_i(seq_q == SEQ_PREP),
-  .first_row_i  (row_q == '0),
-  .last_row_i   (ROWS_W'(row_q) + 1'b1 == range_size),
+  .row_prepare_i(prep),
+  .first_row_i  (prep_row == '0),
+  .last_row_i   (ROWS_W'(prep_row) + 1'b1 == range_size),
   .prof_i       (prof)
 );
 
@@ -35,9 +35,9 @@ bind sgr_cfar sgr_cover_cfar #(
 ) cover_cfar_go (
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
-  .row_prepare_i(seq_q == SEQ_PREP),
-  .first_row_i  (row_q == '0),
-  .last_row_i   (ROWS_W'(row_q) + 1'b1 == range_size),
+  .row_prepare_i(prep),
+  .first_row_i  (prep_row == '0),
+  .last_row_i   (ROWS_W'(prep_row) + 1'b1 == range_size),
   .prof_i       (prof)
 );
 
@@ -46,9 +46,9 @@ bind sgr_cfar sgr_cover_cfar #(
 ) cover_cfar_so (
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
-  .row_prepare_i(seq_q == SEQ_PREP),
-  .first_row_i  (row_q == '0),
-  .last_row_i   (ROWS_W'(row_q) + 1'b1 == range_size),
+  .row_prepare_i(prep),
+  .first_row_i  (prep_row == '0),
+  .last_row_i   (ROWS_W'(prep_row) + 1'b1 == range_size),
   .prof_i       (prof)
 );
 
