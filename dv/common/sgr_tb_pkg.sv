@@ -79,6 +79,12 @@ package sgr_tb_pkg;
     real target_offset   [$];  // phase from the array position
     real spread_amplitude[$];
     real spread_phase    [$];  // turns
+
+    // Transmit plan of a Doppler-division frame, set before chirp_terms()
+    bit                ddm = 1'b0;
+    int unsigned       bands_log2 = 0;
+    logic [NUM_TX-1:0] tx_enable = '0;
+    int unsigned       tx_band [NUM_TX];
   endclass
 
   class sgr_scene;
@@ -159,6 +165,7 @@ package sgr_tb_pkg;
       int unsigned v = (c % NUM_TX) * NUM_RX + rx;
       real column = real'(array_column(v));
       real row = real'(array_row(v));
+      longint unsigned loop = terms.ddm ? longint'(c) : longint'(c / NUM_TX);
       terms.target_amplitude.delete();
       terms.target_offset.delete();
       terms.spread_amplitude.delete();
@@ -166,15 +173,50 @@ package sgr_tb_pkg;
       foreach (targets[t]) begin
         real az = targets[t].azimuth * PI / 180.0;
         real el = targets[t].elevation * PI / 180.0;
-        terms.target_amplitude.push_back(32768.0 * (10.0 ** (targets[t].amplitude / 20.0)));
-        terms.target_offset.push_back(PI * (column * $sin(az) * $cos(el) + row * $sin(el)));
+        real amplitude = 32768.0 * (10.0 ** (targets[t].amplitude / 20.0));
+        if (terms.ddm) begin
+          real sum_re = 0.0;
+          real sum_im = 0.0;
+          for (int unsigned k = 0; k < NUM_TX; k++) begin
+            real phase;
+            if (!terms.tx_enable[k]) continue;
+            phase = PI * (real'(array_column(k * NUM_RX + rx)) * $sin(az) * $cos(el) +
+                          real'(array_row(k * NUM_RX + rx)) * $sin(el)) + band_phase(terms, k, c);
+            sum_re += $cos(phase);
+            sum_im += $sin(phase);
+          end
+          terms.target_amplitude.push_back(amplitude * $sqrt(sum_re * sum_re + sum_im * sum_im));
+          terms.target_offset.push_back($atan2(sum_im, sum_re));
+        end else begin
+          terms.target_amplitude.push_back(amplitude);
+          terms.target_offset.push_back(PI * (column * $sin(az) * $cos(el) + row * $sin(el)));
+        end
       end
       foreach (spreads[t]) begin
-        longint unsigned key = (longint'(seed) << 48) ^ (longint'(frame) << 32) ^
-                               (longint'(c / NUM_TX) << 8) ^ longint'(t);
-        terms.spread_amplitude.push_back(32768.0 * (10.0 ** (spreads[t].amplitude / 20.0)));
-        terms.spread_phase.push_back(hash_uniform(key));
+        longint unsigned key = (longint'(seed) << 48) ^ (longint'(frame) << 32) ^ (loop << 8) ^
+                               longint'(t);
+        real amplitude = 32768.0 * (10.0 ** (spreads[t].amplitude / 20.0));
+        real turns = hash_uniform(key);
+        if (terms.ddm) begin
+          real sum_re = 0.0;
+          real sum_im = 0.0;
+          for (int unsigned k = 0; k < NUM_TX; k++) begin
+            if (!terms.tx_enable[k]) continue;
+            sum_re += $cos(band_phase(terms, k, c));
+            sum_im += $sin(band_phase(terms, k, c));
+          end
+          amplitude *= $sqrt(sum_re * sum_re + sum_im * sum_im);
+          turns += $atan2(sum_im, sum_re) / (2.0 * PI);
+        end
+        terms.spread_amplitude.push_back(amplitude);
+        terms.spread_phase.push_back(turns);
       end
+    endfunction
+
+    // Band phase 2 pi b c / M of transmitter k on chirp c, reduced to one turn first
+    function real band_phase(sgr_chirp_terms terms, int unsigned k, int unsigned c);
+      int unsigned bands = 1 << terms.bands_log2;
+      return 2.0 * PI * real'((terms.tx_band[k] * c) % bands) / real'(bands);
     endfunction
 
     // Noise-free value of receive channel rx, chirp c, sample k, as (I, Q) in LSB, from the terms
@@ -184,7 +226,8 @@ package sgr_tb_pkg;
                          output real re, output real im);
       real n = real'(1 << n_log2);
       real loops = real'(1 << l_log2);
-      real slow_time = real'(c) / real'(NUM_TX);  // loops, transmit slots included
+      // loops, transmit slots included, and one chirp a loop in a DDM frame
+      real slow_time = terms.ddm ? real'(c) : real'(c) / real'(NUM_TX);
       re = dc_i;
       im = dc_q;
       foreach (targets[t]) begin

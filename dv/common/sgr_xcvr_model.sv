@@ -29,6 +29,12 @@ module sgr_xcvr_model
   int unsigned stall_percent = 0;  // beats followed by a random stall
   int unsigned stall_max = 0;  // longest stall in cycles
 
+  // DOPPLER-DIVISION MIMO
+  bit                ddm = 1'b0;  // every enabled transmitter on in every chirp, slot 0
+  int unsigned       ddm_bands = 0;  // log2 of the band count M
+  logic [NUM_TX-1:0] tx_enable = '0;
+  int unsigned       tx_band [NUM_TX];
+
   // FAULTS
   int unsigned drop_tail[int];  // beats left off the end of the chirp, TLAST with them
   bit drop_tlast[int];  // all beats sent, TLAST low
@@ -114,9 +120,15 @@ module sgr_xcvr_model
   // One frame of chirps, or its first chirps when chirps is given. Returns on a falling edge.
   task automatic send_frame(int frame, int unsigned n_log2, int unsigned l_log2, int chirps = -1);
     int unsigned n = 1 << n_log2;
-    int unsigned total = (chirps < 0) ? (NUM_TX << l_log2) : chirps;
+    int unsigned total = (chirps >= 0) ? chirps : ddm ? (1 << l_log2) : (NUM_TX << l_log2);
     if (scene == null) $fatal(1, "TEST FAILED transceiver %0d has no scene", PORT);
     busy = 1'b1;
+    foreach (terms[j]) begin
+      terms[j].ddm = ddm;
+      terms[j].bands_log2 = ddm_bands;
+      terms[j].tx_enable = tx_enable;
+      terms[j].tx_band = tx_band;
+    end
     if (clk_i) @(negedge clk_i);
     repeat (skew) @(negedge clk_i);
 
@@ -124,7 +136,7 @@ module sgr_xcvr_model
       int key = fault_key(frame, c);
       int unsigned sent = drop_tail.exists(key) ? n - drop_tail[key] : n;
       int unsigned extra = extra_beats.exists(key) ? extra_beats[key] : 0;
-      int unsigned slot = slot_value.exists(key) ? slot_value[key] : c % NUM_TX;
+      int unsigned slot = slot_value.exists(key) ? slot_value[key] : ddm ? 0 : c % NUM_TX;
       int unsigned elapsed = 0;
 
       for (int unsigned j = 0; j < CHANNELS; j++) begin

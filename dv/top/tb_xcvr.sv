@@ -6,6 +6,12 @@ module tb_xcvr;
   localparam int unsigned L_LOG2 = 5;
   localparam int unsigned WATCHDOG = 2_000_000;
 
+  // DDM frame after the two TDM frames, M = 8, six transmitters on
+  localparam int unsigned DDM_L_LOG2 = 6;
+  localparam int unsigned DDM_BANDS_LOG2 = 3;
+  localparam logic [NUM_TX-1:0] DDM_TX_ENABLE = 12'b0010_0110_1011;
+  localparam int unsigned DDM_TX_BAND[NUM_TX] = '{0, 3, 7, 1, 4, 6, 2, 7, 5, 5, 4, 7};
+
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -20,6 +26,7 @@ module tb_xcvr;
   longint unsigned cycle = 0;
   int unsigned frame_command = 0;
   int unsigned ports_done = 0;
+  bit          ddm_frame = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
@@ -60,7 +67,11 @@ module tb_xcvr;
         wait (frame_command > seen);
         seen = frame_command;
         u_xcvr.scene = scene;
-        u_xcvr.send_frame(int'(seen) - 1, N_LOG2, L_LOG2);
+        u_xcvr.ddm = ddm_frame;
+        u_xcvr.ddm_bands = DDM_BANDS_LOG2;
+        u_xcvr.tx_enable = DDM_TX_ENABLE;
+        u_xcvr.tx_band = DDM_TX_BAND;
+        u_xcvr.send_frame(int'(seen) - 1, N_LOG2, ddm_frame ? DDM_L_LOG2 : L_LOG2);
         u_xcvr.skew = 0;
         ports_done++;
       end
@@ -82,6 +93,15 @@ module tb_xcvr;
       frame_command++;
       wait (ports_done == NUM_PORTS);
     end
+
+    // DDM frame, recorded on its own
+    $fclose(beats_fd);
+    beats_fd = $fopen({out_dir, "/adc_beats_ddm.txt"}, "w");
+    repeat (10) @(negedge clk);
+    ddm_frame = 1'b1;
+    ports_done = 0;
+    frame_command++;
+    wait (ports_done == NUM_PORTS);
     $fclose(beats_fd);
     $display("TEST PASSED (stream written, checked by the post step)");
     $finish;
