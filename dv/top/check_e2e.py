@@ -2,7 +2,9 @@
 """Compare a tb_top run with the reference model, stage by stage.
 
 With --accuracy, the Doppler cube that the RTL wrote is also compared with the float64 chain on the
-same samples, and every --detect cell (range:Doppler) must have a record within one bin.
+same samples, and every --detect cell (range:Doppler) must have a record within one bin. A DDM frame
+is compared with its own float64 chain here, and --ddm-angle cells (range:true Doppler bin) must have
+a record at that bin whose azimuth and elevation are within bound of float64.
 """
 
 import argparse
@@ -32,6 +34,10 @@ CLIENT_LINE = re.compile(r"figure client (\d+) bytes per frame (\d+) \((\d+) bea
 # The angle interpolation floors to 1/256 bin and the TDM twiddle index to 1/1024 turn, so a few
 # steps of azimuth error against float64 are expected (the reference model's own bound).
 TDM_AZIMUTH_ERROR = 8
+# A DDM snapshot goes through the same angle path once its bands are taken apart, so the same bound
+# holds for azimuth and elevation.
+DDM_ANGLE_ERROR = 8
+AMBIGUITY_FLAG = 1 << 27  # record word 0
 
 
 DIGIT_VALUE = np.full(256, 255, dtype=np.uint8)
@@ -123,6 +129,7 @@ class Run:
         self.cube_edits = defaultdict(list)  # segment: [(frame, stage, byte offset, byte)] altered in DRAM
         self.traffic = defaultdict(list)  # segment: [FrameTraffic] of complete frames in ring order
         self.untracked = defaultdict(list)  # segment: frames whose bus traffic has no fixed count
+        self.refuse_invalid = defaultdict(list)  # segment: [(request, rule, CUBE_SIZE, POWER_SIZE)]
         self.scenario = None
         self.segments = 1
         for line in (self.folder / "events.txt").read_text().splitlines():
@@ -165,6 +172,9 @@ class Run:
                 self.ecc_double[int(values[0])].add(int(values[1]))
             elif kind == "err_status":
                 self.err_status[int(values[0])] = int(values[1], 16)
+            elif kind == "refuse_invalid":
+                self.refuse_invalid[int(values[0])].append((int(values[1]), values[2], int(values[3], 16),
+                                                            int(values[4], 16)))
             elif kind == "cube_edit":
                 self.cube_edits[int(values[0])].append((int(values[1]), values[2], int(values[3], 16),
                                                         int(values[4], 16)))
@@ -308,10 +318,41 @@ def ring_frames(run, segment):
     return frames
 
 
+def is_ddm(profile):
+    return bool(getattr(profile, "mimo", 0))
+
+
+def ddm_shape(profile):
+    """Band count M and fold size F of a DDM profile."""
+    bands = 1 << profile.ddm_bands
+    return bands, profile.loops // bands
+
+
+def unfold(stored, profile):
+    """Fold-major rows (row j * M + m) of a DDM plane back to Doppler bin order (bin m * F + j)."""
+    bands, fold = ddm_shape(profile)
+    n, _, channels = stored.shape
+    return stored.reshape(n, fold, bands, channels).transpose(0, 2, 1, 3).reshape(n, bands * fold, channels)
+
+
 class RtlCube:
-    """Doppler cube and power map as the RTL wrote them, in the model's array shapes."""
+    """Doppler cube and power map as the RTL wrote them, in the model's array shapes.
+
+    A DDM cube is given in Doppler bin order, (range, L, NUM_RX), and its power map is (range, F).
+    """
 
     def __init__(self, observed, profile, build):
+        if is_ddm(profile):
+            shape = (profile.n, profile.loops, build.num_rx)
+            if profile.compress:
+                blocks = np.frombuffer(observed["doppler_cube_bytes"], dtype=np.uint8)
+                re, im = bfp.decode_cube(blocks.reshape(profile.n, -1, 32))[:2]
+                re, im = re.reshape(shape), im.reshape(shape)
+            else:
+                re, im = stages.unpack_samples(observed["doppler_cube_bytes"], shape)
+            self.doppler_cube = (unfold(re, profile), unfold(im, profile))
+            self.power = np.frombuffer(observed["power_bytes"], dtype="<u4").reshape(profile.n, -1)
+            return
         shape = (profile.n, profile.loops, build.num_vch)
         if profile.compress:
             blocks = np.frombuffer(observed["doppler_cube_bytes"], dtype=np.uint8)
@@ -321,11 +362,114 @@ class RtlCube:
         self.power = np.frombuffer(observed["power_bytes"], dtype="<u4").reshape(profile.n, profile.loops)
 
 
+def ddm_float_chain(samples_re, samples_im, profile, tables, build):
+    """float64 range and Doppler transforms of a DDM frame, (range, Doppler bin, rx), and the folded power.
+
+    Written apart from the reference model: exact mean for DC removal, numpy FFTs, the table windows
+    as fractions, the scaling bits as powers of two.
+    """
+    from sgr_model.reference import FloatFrame
+
+    n, loops = profile.n, profile.loops
+    bands, fold = ddm_shape(profile)
+    x = np.asarray(samples_re, dtype=np.float64) + 1j * np.asarray(samples_im, dtype=np.float64)
+    range_window = tables.range_window[profile.rwin_bank][:n] / 32768.0
+    doppler_window = tables.doppler_window[profile.dwin_bank][:loops] / 32768.0
+    range_gain = 2.0 ** -bin(profile.range_scale & (n - 1)).count("1")
+    doppler_gain = 2.0 ** -bin(profile.doppler_scale & (loops - 1)).count("1")
+    y = x - x.mean(axis=-1, keepdims=True)
+    cube = (np.fft.fft(y * range_window, axis=-1) * range_gain).transpose(2, 0, 1)
+    dop = np.fft.fft(cube * doppler_window[None, :, None], axis=1) * doppler_gain
+    power = (np.abs(dop.reshape(n, bands, fold, -1)) ** 2).sum(axis=(1, 3)) / 2.0 ** profile.power_shift
+    return FloatFrame(cube, dop, power)
+
+
+def ddm_float_angle(doppler_cube, r, d, profile, tables, build):
+    """Azimuth and elevation in 1/256 bin of the strongest float64 peak of true Doppler bin d.
+
+    Transmitter k of band b sits at bin d + b F. Enabled channels are calibrated and placed on the
+    grid in ascending order, the FFTs are float and the peak is refined with the quadratic rule.
+    """
+    bands, fold = ddm_shape(profile)
+    chan_map = tables.chan_map[profile.map_bank]
+    cal = (np.asarray(tables.cal_re[profile.cal_bank], dtype=np.float64)
+           + 1j * np.asarray(tables.cal_im[profile.cal_bank], dtype=np.float64)) / 16384.0
+    grid = np.zeros((16, 64), dtype=np.complex128)
+    for v in range(build.num_vch):
+        tx, x = divmod(v, build.num_rx)
+        entry = int(chan_map[v])
+        if not (profile.tx_enable >> tx) & 1 or not entry & 0x8000:
+            continue
+        sample = doppler_cube[r, (d + profile.tx_band[tx] * fold) % profile.loops, x]
+        grid[(entry >> 8) & 0xF, entry & 0x3F] = sample * cal[v]
+    q = np.abs(np.fft.fft2(grid)) ** 2
+    ke, ka = np.unravel_index(np.argmax(q), q.shape)
+
+    def offset(a, b, c):
+        return 0.0 if 2 * b - a - c == 0 else 128.0 * (c - a) / (2 * b - a - c)
+
+    azimuth = (ka if ka < 32 else ka - 64) * 256 + offset(q[ke, (ka - 1) % 64], q[ke, ka], q[ke, (ka + 1) % 64])
+    elevation = (ke if ke < 8 else ke - 16) * 256 + offset(q[(ke - 1) % 16, ka], q[ke, ka], q[(ke + 1) % 16, ka])
+    return azimuth, elevation
+
+
+def signed16(value):
+    return ((int(value) & 0xFFFF) ^ 0x8000) - 0x8000
+
+
+def check_ddm_angles(frame, tables, build, result, records, cells, out):
+    """Records of targets at their true Doppler bin, azimuth and elevation against float64."""
+    profile = frame.profile
+    reference = ddm_float_chain(frame.re, frame.im, profile, tables, build)
+    count = 0
+    for r, d in cells:
+        d %= profile.loops
+        want_az, want_el = ddm_float_angle(reference.doppler_cube, r, d, profile, tables, build)
+        found = [words for words in records if int(words[0]) & 0x3FF == r and (int(words[0]) >> 24) & 1 == 0
+                 and (int(words[0]) >> 16) & 0xFF == d]
+        model = [words for words in result.records if int(words[0]) & 0x3FF == r
+                 and (int(words[0]) >> 24) & 1 == 0 and (int(words[0]) >> 16) & 0xFF == d]
+        model_text = (f"model {signed16(model[0][1])}, {signed16(int(model[0][1]) >> 16)}" if model
+                      else "model has no record")
+        if not found:
+            bins = sorted((int(w[0]) >> 16) & 0xFF for w in records if int(w[0]) & 0x3FF == r)
+            out(f"target {r}:{d} has no record at its true Doppler bin, records in range {r} at bins {bins}; "
+                f"{model_text}")
+            count += 1
+            continue
+        azimuth, elevation = signed16(found[0][1]), signed16(int(found[0][1]) >> 16)
+        print(f"figure frame {frame.number} target {r}:{d}: azimuth {azimuth}, elevation {elevation} (1/256 bin), "
+              f"float64 {want_az:.1f}, {want_el:.1f}, {model_text}")
+        if abs(azimuth - want_az) > DDM_ANGLE_ERROR or abs(elevation - want_el) > DDM_ANGLE_ERROR:
+            out(f"target {r}:{d} azimuth {azimuth} elevation {elevation}, float64 {want_az:.1f} {want_el:.1f}, "
+                f"bound {DDM_ANGLE_ERROR}")
+            count += 1
+    return count
+
+
+def check_ambiguous(result, records, ranges, out):
+    """The model flags a record in each named range bin, and the RTL's records there carry the same flag."""
+    count = 0
+    for r in ranges:
+        model = [int(w[0]) for w in result.records if int(w[0]) & 0x3FF == r]
+        flagged = [w for w in model if w & AMBIGUITY_FLAG]
+        print(f"figure frame {result.frame_number} range {r}: {len(model)} model records, {len(flagged)} with the "
+              f"ambiguity flag, {sum(1 for w in records if int(w[0]) & 0x3FF == r and int(w[0]) & AMBIGUITY_FLAG)} "
+              f"flagged by the RTL")
+        if not flagged:
+            out(f"range {r}: the model flags no record as ambiguous, so the scene misses the flag")
+            count += 1
+    return count
+
+
 def check_accuracy(frame, tables, build, observed, out):
     """RTL Doppler cube against the float64 chain, rms error below the strongest cell."""
     from sgr_model.reference import accuracy, float_chain  # scipy takes seconds to import
 
-    reference = float_chain(frame.re, frame.im, frame.profile, tables, build)
+    if is_ddm(frame.profile):
+        reference = ddm_float_chain(frame.re, frame.im, frame.profile, tables, build)
+    else:
+        reference = float_chain(frame.re, frame.im, frame.profile, tables, build)
     figures = accuracy(RtlCube(observed, frame.profile, build), reference)
     print(f"figure frame {frame.number} RTL {figures.report()}")
     # A nan figure fails too.
@@ -603,6 +747,26 @@ def check_overflow_abort(run, segment, frame, cube_run, ring, state, report):
     return failures
 
 
+def check_refusals(run, segment, words, cube_bases, report):
+    """Every profile the testbench expects refused as invalid is refused by the model's grant rule."""
+    from sgr_model.params import regions_valid
+
+    failures = 0
+    power_bases = [words.get(0x064, 0) | words.get(0x068, 0) << 32, words.get(0x06C, 0) | words.get(0x070, 0) << 32]
+    ring_base = words.get(0x078, 0) | words.get(0x07C, 0) << 32
+    for request, rule, cube_size, power_size in run.refuse_invalid[segment]:
+        profile = run.profiles[segment].get(request)
+        valid = profile is not None and profile.is_valid(run.build) and regions_valid(
+            profile, run.build, cube_bases, cube_size, power_bases, power_size, ring_base, words.get(0x080, 0))
+        report(f"segment {segment} request {request}: {rule} refused by the testbench, "
+               f"{'granted' if valid else 'refused'} by the model")
+        if request not in run.refused[segment]:
+            report(f"segment {segment} request {request}: {rule} not marked refused")
+            failures += 1
+        failures += int(valid)
+    return failures
+
+
 def check_segment(run, segment, report):
     words = run.registers[segment]
     build = run.build
@@ -622,6 +786,7 @@ def check_segment(run, segment, report):
            f"{len(complete)} complete, {len(run.done[segment])} done in the block")
 
     failures = 0
+    failures += check_refusals(run, segment, words, cube_bases, report)
     runs = cube_runs(run.cube_writes[segment], cube_bases, region)
     ring = {int(header[0]): (header, records) for header, records in ring_frames(run, segment)}
 
@@ -762,9 +927,11 @@ def check_segment(run, segment, report):
         # detections, records and header from the ring
         if number in ring:
             header, records = ring[number]
-            seen = [(int(r[0]) & 0x3FF, (int(r[0]) >> 16) & 0xFF, int(r[3])) for r in records
+            # A DDM record carries j + q* F, and the list holds the fold cell j
+            cells = ddm_shape(frame.profile)[1] if is_ddm(frame.profile) else 1 << 8
+            seen = [(int(r[0]) & 0x3FF, ((int(r[0]) >> 16) & 0xFF) % cells, int(r[3])) for r in records
                     if not (int(r[0]) >> 24) & 1]
-            expected = [(d.range_bin, d.doppler_bin, d.power) for d in result.detections]
+            expected = [(d.range_bin, d.doppler_bin % cells, d.power) for d in result.detections]
             count += compare.compare_words_generic("detection", expected, seen, LIMIT, lines)
             count += check_detected(run.detect, seen, frame.profile.loops, out)
             count += compare.compare_frame(result, {"records": records, "header": header}, LIMIT, lines)
@@ -772,6 +939,10 @@ def check_segment(run, segment, report):
                 report_snr(number, run.detect, records, frame.profile.loops)
             if run.tdm_cell:
                 count += check_tdm_angle(frame, frame_tables, build, result, records, run.tdm_cell, out)
+            if run.ddm_cells and is_ddm(frame.profile):
+                count += check_ddm_angles(frame, frame_tables, build, result, records, run.ddm_cells, out)
+            if run.ambiguous and is_ddm(frame.profile):
+                count += check_ambiguous(result, records, run.ambiguous, out)
         else:
             out("no header in the ring")
             count += 1
@@ -903,6 +1074,10 @@ def main():
     parser.add_argument("--repair-figure", metavar="SCENE",
                         help="Doppler cube against the clean float64 chain with repair on and off")
     parser.add_argument("--tdm-angle", metavar="R:D", help="azimuth of this cell against float64")
+    parser.add_argument("--ddm-angle", action="append", default=[], metavar="R:D",
+                        help="DDM target at range R and true Doppler bin D, its record against float64")
+    parser.add_argument("--ambiguous", action="append", default=[], type=int, metavar="R",
+                        help="range bin where the model must flag a DDM record as ambiguous")
     parser.add_argument("--list-overflow", action="store_true",
                         help="every frame overflows the detection list, and ERR_STATUS shows it")
     args = parser.parse_args()
@@ -914,6 +1089,8 @@ def main():
     run.repair_scene = args.repair_figure
     run.tdm_cell = tuple(int(v) for v in args.tdm_angle.split(":")) if args.tdm_angle else None
     run.list_overflow = args.list_overflow
+    run.ddm_cells = [tuple(int(v) for v in cell.split(":")) for cell in args.ddm_angle]
+    run.ambiguous = args.ambiguous
     results = []
 
     def report(line):

@@ -308,6 +308,10 @@ module tb_top;
         u_xcvr.slot_value = fault_slot[p];
         u_xcvr.extra_beats = fault_extra[p];
         u_xcvr.restart = fault_restart[p];
+        u_xcvr.ddm = committed[PROFILE_MIMO][0];
+        u_xcvr.ddm_bands = committed[PROFILE_MIMO][6:4];
+        u_xcvr.tx_enable = committed[PROFILE_MIMO][16+:NUM_TX];
+        for (int k = 0; k < NUM_TX; k++) u_xcvr.tx_band[k] = tx_band_of(committed, k);
         u_xcvr.send_frame(command_frame, committed[0][3:0], committed[0][7:4], command_chirps);
         ports_done++;
       end
@@ -356,6 +360,7 @@ module tb_top;
   int unsigned dropped_interrupts = 0;
   int unsigned granted = 0;  // frame numbers handed out since the last reset
   logic [31:0] frame_shape[int];  // committed profile word 0 of each frame number
+  logic [31:0] frame_mimo[int];  // and its MIMO word
   int aborted[int];  // frames the test expects the block to abort
   bit streaming = 1'b0;  // a frame command is being sent
   longint unsigned last_beat_cycle[int];  // last accepted beat of each frame sent
@@ -364,8 +369,10 @@ module tb_top;
   logic [31:0] error_irq_bits = 0;  // ERR_STATUS as read on every ERROR interrupt
 
   // PROFILE
-  localparam int unsigned PROFILE_WORDS = 13;
+  localparam int unsigned PROFILE_WORDS = 16;
   localparam int unsigned PROFILE_COMPRESS_BIT = 8;  // of word 0
+  localparam int unsigned PROFILE_MIMO = 13;
+  localparam int unsigned PROFILE_BAND0 = 14;
   logic [31:0] staged[PROFILE_WORDS];
   logic [31:0] committed[PROFILE_WORDS];
   bit duplicate_map = 1'b0;
@@ -416,9 +423,28 @@ module tb_top;
     return (frame_shape.exists(frame) && frame_shape[frame][PROFILE_COMPRESS_BIT]) ? 2 : 4;
   endfunction
 
+  function automatic bit frame_ddm(int frame);
+    return frame_mimo.exists(frame) && frame_mimo[frame][0];
+  endfunction
+
+  // Channels of one loop in the cube, NUM_RX in a DDM frame
+  function automatic int unsigned loop_channels(int frame);
+    return frame_ddm(frame) ? NUM_RX : NUM_VCH;
+  endfunction
+
+  // Power map row, L cells or F = L / M in a DDM frame
+  function automatic int unsigned power_row_log2(int frame);
+    logic [31:0] shape = frame_shape.exists(frame) ? frame_shape[frame] : 32'h57;
+    return frame_ddm(frame) ? shape[7:4] - frame_mimo[frame][6:4] : shape[7:4];
+  endfunction
+
   function automatic int unsigned cube_beats(int frame);
     logic [31:0] shape = frame_shape.exists(frame) ? frame_shape[frame] : 32'h57;
-    return ((NUM_VCH * sample_bytes(frame) / 32) << shape[7:4]) << shape[3:0];
+    return (((loop_channels(frame) * sample_bytes(frame)) << shape[7:4]) << shape[3:0]) / 32;
+  endfunction
+
+  function automatic int unsigned tx_band_of(logic [31:0] profile[PROFILE_WORDS], int unsigned k);
+    return (k < 8) ? profile[PROFILE_BAND0][4*k+:4] : profile[PROFILE_BAND0+1][4*(k-8)+:4];
   endfunction
 
   function automatic int unsigned frame_slot(int frame);
@@ -692,6 +718,7 @@ module tb_top;
       refusals++;
     end else begin
       frame_shape[granted] = committed[0];
+      frame_mimo[granted] = committed[PROFILE_MIMO];
       granted++;
     end
     refuse_next = 1'b0;
@@ -717,6 +744,7 @@ module tb_top;
     requests = 0;
     granted  = 0;
     frame_shape.delete();
+    frame_mimo.delete();
     aborted.delete();
     frames_seen = 0;
     ring_read   = 0;
@@ -789,11 +817,11 @@ module tb_top;
         int unsigned slot = frame_slot(f);
         int unsigned range_log2 = frame_shape.exists(f) ? frame_shape[f][3:0] : 7;
         int unsigned loops_log2 = frame_shape.exists(f) ? frame_shape[f][7:4] : 5;
-        int unsigned bytes_per_plane = (NUM_VCH * sample_bytes(f)) << loops_log2;
+        int unsigned bytes_per_plane = (loop_channels(f) * sample_bytes(f)) << loops_log2;
         if (aborted.exists(f)) continue;
         u_mem.dump(CUBE_BASE[slot], longint'(bytes_per_plane) << range_log2, $sformatf(
                    "%s/doppler_%0d_%0d.hex", out_dir, segment, f));
-        u_mem.dump(POWER_BASE[slot], longint'(4) << (range_log2 + loops_log2), $sformatf(
+        u_mem.dump(POWER_BASE[slot], longint'(4) << (range_log2 + power_row_log2(f)), $sformatf(
                    "%s/power_%0d_%0d.hex", out_dir, segment, f));
         $fwrite(events_fd, "done %0d %0d %0d %0d\n", segment, f, slot, cycle);
         done_cycle[f] = ring_b_cycle;
@@ -970,7 +998,7 @@ module tb_top;
 
   function automatic int unsigned plane_bytes(int frame);
     logic [31:0] shape = frame_shape.exists(frame) ? frame_shape[frame] : 32'h57;
-    return (NUM_VCH * sample_bytes(frame)) << shape[7:4];
+    return (loop_channels(frame) * sample_bytes(frame)) << shape[7:4];
   endfunction
 
   function automatic int unsigned frame_planes(int frame);
@@ -1442,6 +1470,20 @@ module tb_top;
     if ($value$plusargs("beat_interval=%d", value)) beat_interval = value;
     if ($value$plusargs("chirp_period=%d", value)) chirp_period = value;
     if ($test$plusargs("compress")) staged[0][PROFILE_COMPRESS_BIT] = 1'b1;
+    if ($value$plusargs("cfar_gd=%d", value)) staged[5][10:8] = 3'(value);
+    if ($value$plusargs("cfar_td=%d", value)) staged[5][20:16] = 5'(value);
+
+    // Doppler-division MIMO, bands as one hex number with a nibble per transmitter
+    if ($test$plusargs("ddm")) begin
+      logic [63:0] bands = '0;
+      staged[PROFILE_MIMO][0] = 1'b1;
+      if ($value$plusargs("ddm_bands=%d", value)) staged[PROFILE_MIMO][6:4] = 3'(value);
+      if ($value$plusargs("ambig_shift=%d", value)) staged[PROFILE_MIMO][12:8] = 5'(value);
+      if ($value$plusargs("tx_enable=%h", value)) staged[PROFILE_MIMO][16+:NUM_TX] = NUM_TX'(value);
+      void'($value$plusargs("tx_bands=%h", bands));
+      staged[PROFILE_BAND0] = bands[31:0];
+      staged[PROFILE_BAND0+1] = 32'(bands[47:32]);
+    end
 
     // memory and stream stalls
     if ($value$plusargs("mem_stall=%d", value)) u_mem.stall_percent = value;
@@ -1458,6 +1500,7 @@ module tb_top;
 `include "dv/top/tb_top_race.svh"
 `include "dv/top/tb_top_size.svh"
 `include "dv/top/tb_top_compress.svh"
+`include "dv/top/tb_top_ddm.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1531,6 +1574,10 @@ module tb_top;
       "compress_reset_cube_write": run_compress_reset(1'b0);
       "compress_reset_doppler": run_compress_reset(1'b1);
       "compress_overlap": run_compress_overlap();
+      "ddm_disabled_tx": run_ddm_disabled_tx();
+      "ddm_alternate": run_ddm_alternate();
+      "ddm_refused": run_ddm_refused();
+      "ddm_stream_faults": run_ddm_stream_faults();
       default: run_feature_scenario(scenario);
     endcase
 
