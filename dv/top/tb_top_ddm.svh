@@ -132,10 +132,13 @@
   logic [31:0] ddm_cube_size = CUBE_SIZE;
   logic [31:0] ddm_power_size = POWER_SIZE;
 
+  // Regions take writes only with ENABLE clear and the block idle
   task automatic set_region_sizes(logic [31:0] cube_size, logic [31:0] power_size);
+    disable_block();
     wait_idle(1_000_000);
     reg_write(REG_CUBE_SIZE, cube_size);
     reg_write(REG_POWER_SIZE, power_size);
+    enable();
     ddm_cube_size  = cube_size;
     ddm_power_size = power_size;
   endtask
