@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Doppler-division MIMO is specified and has top-level tests, but the RTL has no DDM path yet. Every DDM test (``ddm_*`` in ``dv/top``) fails at its first DDM frame, which the block takes as a TDM frame of ``12 * L`` chirps, flags with slot errors and aborts at the next frame start, and all of them are listed in ``dv/known_failing.txt``.
+- Doppler-division MIMO has top-level tests, but the RTL in this tree has no DDM path yet. Every DDM test (``ddm_*`` in ``dv/top``) fails at its first DDM frame, which the block takes as a TDM frame of ``12 * L`` chirps, flags with slot errors and aborts at the next frame start, and all of them are listed in ``dv/known_failing.txt``.
 - Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 

@@ -95,6 +95,8 @@
 
   task automatic run_ddm_alternate();
     bit compress = committed[0][PROFILE_COMPRESS_BIT];
+    logic [31:0] beats;
+    logic [31:0] active;
     overlap_monitor = 1'b1;
     program_tables(1, 8, 7);
     stage_alternate_profile(0, compress);
@@ -123,6 +125,18 @@
                frame.snapshot_last));
     end
     for (int f = 0; f + 1 < OVERLAP_FRAMES; f++) check_overlap(f);
+
+    // A DDM run is filled whole before its write-back, so the read split holds as in TDM
+    read_mem_counters(CLIENT_DOPPLER_READ, beats, active);
+    if (beats != fill_beats_total) begin
+      fail($sformatf("MEM_BEATS[3] %0d, plane-fill beats at the port %0d", beats,
+                     fill_beats_total));
+    end
+    read_mem_counters(CLIENT_ANGLE_READ, beats, active);
+    if (beats != snapshot_beats_total) begin
+      fail($sformatf("MEM_BEATS[4] %0d, snapshot beats at the port %0d", beats,
+                     snapshot_beats_total));
+    end
   endtask
 
   // REFUSED PROFILES
