@@ -929,10 +929,11 @@ def check_segment(run, segment, report):
             header, records = ring[number]
             # A DDM record carries j + q* F, and the list holds the fold cell j
             cells = ddm_shape(frame.profile)[1] if is_ddm(frame.profile) else 1 << 8
-            seen = [(int(r[0]) & 0x3FF, ((int(r[0]) >> 16) & 0xFF) % cells, int(r[3])) for r in records
+            seen = [(int(r[0]) & 0x3FF, (int(r[0]) >> 16) & 0xFF, int(r[3])) for r in records
                     if not (int(r[0]) >> 24) & 1]
             expected = [(d.range_bin, d.doppler_bin % cells, d.power) for d in result.detections]
-            count += compare.compare_words_generic("detection", expected, seen, LIMIT, lines)
+            listed = [(r, d % cells, p) for r, d, p in seen]
+            count += compare.compare_words_generic("detection", expected, listed, LIMIT, lines)
             count += check_detected(run.detect, seen, frame.profile.loops, out)
             count += compare.compare_frame(result, {"records": records, "header": header}, LIMIT, lines)
             if run.snr:
