@@ -74,11 +74,20 @@ module sgr_doppler
   typedef struct packed {
     logic               slot;
     logic               first;       // plane 0 of its frame
+    logic               ddm;         // an 8-plane run of a Doppler-division frame
     logic               compress;
     logic [RANGE_W-1:0] range;
     addr_t              plane_addr;
     addr_t              row_addr;
   } plane_desc_t;
+
+  function automatic logic [COUNT_W-1:0] job_beats(logic ddm, logic [NLOG2_W-1:0] l_log2,
+                                                   logic compress);
+    if (ddm) begin
+      return (COUNT_W'(NUM_RX * DDM_RUN_PLANES / 8) << l_log2) >> compress;
+    end
+    return (COUNT_W'(ROW_BEATS) << l_log2) >> compress;
+  endfunction
 
   function automatic logic [BUF_W-1:0] next_buf(logic [BUF_W-1:0] index);
     return (index == BUF_W'(NUM_BUFS - 1)) ? '0 : index + 1'b1;
@@ -96,15 +105,24 @@ module sgr_doppler
   addr_t                      row_addr_q;
   logic        [ NLOG2_W-1:0] frame_l_log2;
   logic                       frame_compress;
+  logic                       frame_ddm;
+  logic        [ NLOG2_W-1:0] frame_row_log2;
   logic        [ COUNT_W-1:0] frame_beats;
   logic        [   RANGE_W:0] frame_planes;
+  logic        [   RANGE_W:0] frame_step;
   logic                       frame_fire;
 
-  // A compressed plane has one block beat for every two raw beats
+  // A compressed plane has one block beat for every two raw beats. A DDM job
+  // is a run of eight planes of L * NUM_RX samples, and its power rows have
+  // F = L / M cells.
   assign frame_l_log2  = ctx_i[frame_slot_q].prof.l_log2;
   assign frame_compress = ctx_i[frame_slot_q].prof.compress;
-  assign frame_beats   = (COUNT_W'(ROW_BEATS) << frame_l_log2) >> frame_compress;
+  assign frame_ddm     = (ctx_i[frame_slot_q].prof.mimo == MIMO_DDM);
+  assign frame_row_log2 = frame_ddm ?
+      frame_l_log2 - NLOG2_W'(ctx_i[frame_slot_q].prof.ddm_bands) : frame_l_log2;
+  assign frame_beats   = job_beats(frame_ddm, frame_l_log2, frame_compress);
   assign frame_planes  = (RANGE_W + 1)'(1) << ctx_i[frame_slot_q].prof.n_log2;
+  assign frame_step    = frame_ddm ? (RANGE_W + 1)'(DDM_RUN_PLANES) : (RANGE_W + 1)'(1);
   assign frame_ready_o = running_q && !frame_active_q;
   assign frame_fire    = frame_valid_i && frame_ready_o;
 
@@ -126,16 +144,17 @@ module sgr_doppler
   logic             fill_fire;
   logic             fill_last;
 
-  // A compressed plane is half a raw one, so its read latency weighs twice as
-  // much. Its fill therefore starts only when the next buffer is free as well,
-  // and the two planes are read back to back behind one latency. The next
-  // buffer is the oldest in the rotation and frees without the fill, so the
-  // wait cannot deadlock.
+  // A compressed TDM plane is half a raw one, so its read latency weighs
+  // twice as much. Its fill therefore starts only when the next buffer is free
+  // as well, and the two planes are read back to back behind one latency. The
+  // next buffer is the oldest in the rotation and frees without the fill, so
+  // the wait cannot deadlock. N is even, so every plane has its pair. A DDM
+  // run is long enough to stand alone.
   assign next_free = (buf_state_q[next_buf(fill_ptr_q)] == BUF_FREE);
-  assign fill_room = !frame_compress || fill_pair_q || fill_last || next_free;
+  assign fill_room = !frame_compress || frame_ddm || fill_pair_q || next_free;
   assign fill_job_valid = frame_active_q && (buf_state_q[fill_ptr_q] == BUF_FREE) && fill_room;
   assign fill_fire = fill_job_valid && fill_job_ready;
-  assign fill_last = (next_range_q == frame_planes - 1'b1);
+  assign fill_last = (next_range_q == frame_planes - frame_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,11 +172,11 @@ module sgr_doppler
       plane_addr_q   <= ctx_i[frame_slot_i].cube_base;
       row_addr_q     <= ctx_i[frame_slot_i].power_base;
     end else if (fill_fire) begin
-      next_range_q <= next_range_q + 1'b1;
+      next_range_q <= next_range_q + frame_step;
       plane_addr_q <= plane_addr_q + addr_t'(frame_beats) * addr_t'(BEAT_BYTES);
-      row_addr_q   <= row_addr_q + (addr_t'(4) << frame_l_log2);
+      row_addr_q   <= row_addr_q + ((addr_t'(4) * addr_t'(frame_step)) << frame_row_log2);
       fill_ptr_q   <= next_buf(fill_ptr_q);
-      fill_pair_q  <= frame_compress && !fill_pair_q && !fill_last;
+      fill_pair_q  <= frame_compress && !frame_ddm && !fill_pair_q;
       if (fill_last) begin
         frame_active_q <= 1'b0;
       end
@@ -212,6 +231,12 @@ module sgr_doppler
   // The first plane of a frame waits for the lanes to empty, because the
   // lanes take their size and scaling from the plane that enters them.
   logic  [   BUF_W-1:0] cmp_ptr_q;
+  logic  [         2:0] cmp_plane_q;  // plane of the run at the compute pointer
+  logic                 cmp_ddm;
+  logic                 cmp_final;
+  logic                 cmp_take;  // the buffer enters compute
+  logic  [         2:0] cmp_bands;
+  logic  [ NLOG2_W-1:0] cmp_row_log2;
   logic                 half_ptr_q;
   logic  [         1:0] half_free;
   logic                 cmp_idle;
@@ -241,19 +266,34 @@ module sgr_doppler
   logic  [   BUF_W-1:0] cmp_done_buf;
   logic  [NUM_BUFS-1:0] cmp_ovf;
 
+  // The planes of a DDM run are computed in turn, each as its own job with
+  // its own power row, and the buffer leaves compute after the eighth.
   assign cmp_slot = desc_q[cmp_ptr_q].slot;
-  assign cmp_first = desc_q[cmp_ptr_q].first;
-  assign cmp_job_valid = (buf_state_q[cmp_ptr_q] == BUF_READY) && half_free[half_ptr_q] &&
+  assign cmp_first = desc_q[cmp_ptr_q].first && (cmp_plane_q == '0);
+  assign cmp_ddm = desc_q[cmp_ptr_q].ddm;
+  assign cmp_final = !cmp_ddm || (cmp_plane_q == 3'(DDM_RUN_PLANES - 1));
+  assign cmp_bands = ctx_i[cmp_slot].prof.ddm_bands;
+  assign cmp_row_log2 = cmp_ddm ? ctx_i[cmp_slot].prof.l_log2 - NLOG2_W'(cmp_bands) :
+      ctx_i[cmp_slot].prof.l_log2;
+  assign cmp_job_valid = ((cmp_plane_q == '0) ? (buf_state_q[cmp_ptr_q] == BUF_READY) :
+      (buf_state_q[cmp_ptr_q] == BUF_COMPUTE)) && half_free[half_ptr_q] &&
       (!cmp_first || cmp_idle);
   assign cmp_fire = cmp_job_valid && cmp_job_ready;
+  assign cmp_take = cmp_fire && (cmp_plane_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_ptr_q  <= '0;
-      half_ptr_q <= 1'b0;
+      cmp_ptr_q   <= '0;
+      cmp_plane_q <= '0;
+      half_ptr_q  <= 1'b0;
     end else if (cmp_fire) begin
-      cmp_ptr_q  <= next_buf(cmp_ptr_q);
       half_ptr_q <= !half_ptr_q;
+      if (cmp_final) begin
+        cmp_ptr_q   <= next_buf(cmp_ptr_q);
+        cmp_plane_q <= '0;
+      end else begin
+        cmp_plane_q <= cmp_plane_q + 1'b1;
+      end
     end
   end
 
@@ -271,6 +311,10 @@ module sgr_doppler
     .job_dwin_bank_i(ctx_i[cmp_slot].prof.dwin_bank),
     .job_tdm_en_i   (ctx_i[cmp_slot].prof.tdm_en),
     .job_tdm_step_i (ctx_i[cmp_slot].prof.tdm_step),
+    .job_ddm_i      (cmp_ddm),
+    .job_bands_i    (cmp_bands),
+    .job_plane_i    (cmp_plane_q),
+    .job_final_i    (cmp_final),
     .idle_o         (cmp_idle),
     .rd_en_o        (cmp_rd_en),
     .rd_buf_o       (cmp_rd_buf),
@@ -315,8 +359,8 @@ module sgr_doppler
     .start_i      (cmp_fire),
     .start_half_i (half_ptr_q),
     .start_slot_i (cmp_slot),
-    .start_range_i(desc_q[cmp_ptr_q].range),
-    .start_addr_i (desc_q[cmp_ptr_q].row_addr),
+    .start_range_i(desc_q[cmp_ptr_q].range + RANGE_W'(cmp_plane_q)),
+    .start_addr_i (desc_q[cmp_ptr_q].row_addr + (addr_t'(4 * cmp_plane_q) << cmp_row_log2)),
     .half_free_o  (half_free),
     .res_valid_i  (res_valid),
     .res_data_i   (res_data),
@@ -382,7 +426,8 @@ module sgr_doppler
     .job_ready_o(wb_job_ready),
     .job_buf_i(wb_ptr_q),
     .job_addr_i(desc_q[wb_ptr_q].plane_addr),
-    .job_beats_i((COUNT_W'(ROW_BEATS) << ctx_i[desc_q[wb_ptr_q].slot].prof.l_log2) >> wb_compress),
+    .job_beats_i(job_beats(desc_q[wb_ptr_q].ddm, ctx_i[desc_q[wb_ptr_q].slot].prof.l_log2,
+                           wb_compress)),
     .job_slot_i(desc_q[wb_ptr_q].slot),
     .job_compress_i(wb_compress),
     .released_o(wb_released),
@@ -466,7 +511,7 @@ module sgr_doppler
         buf_state_q[b] <= BUF_FILL;
       end else if (fill_done[b]) begin
         buf_state_q[b] <= BUF_READY;
-      end else if (cmp_fire && (cmp_ptr_q == BUF_W'(b))) begin
+      end else if (cmp_take && (cmp_ptr_q == BUF_W'(b))) begin
         buf_state_q[b] <= BUF_COMPUTE;
       end else if (cmp_done && (cmp_done_buf == BUF_W'(b))) begin
         buf_state_q[b] <= BUF_OUT;
@@ -481,6 +526,7 @@ module sgr_doppler
       if (fill_fire && (fill_ptr_q == BUF_W'(b))) begin
         desc_q[b].slot       <= frame_slot_q;
         desc_q[b].first      <= (next_range_q == '0);
+        desc_q[b].ddm        <= frame_ddm;
         desc_q[b].compress   <= frame_compress;
         desc_q[b].range      <= RANGE_W'(next_range_q);
         desc_q[b].plane_addr <= plane_addr_q;
@@ -500,7 +546,7 @@ module sgr_doppler
                 {
                   fill_fire && fill_ptr_q == BUF_W'(b),
                   fill_done[b],
-                  cmp_fire && cmp_ptr_q == BUF_W'(b),
+                  cmp_take && cmp_ptr_q == BUF_W'(b),
                   cmp_done && cmp_done_buf == BUF_W'(b),
                   wb_fire && wb_ptr_q == BUF_W'(b),
                   wb_released && wb_released_buf == BUF_W'(b)
@@ -551,6 +597,14 @@ module sgr_doppler
   `SGR_COVER(fill_waits_for_pair,
              frame_active_q && buf_state_q[fill_ptr_q] == BUF_FREE && !fill_room)
   `SGR_ASSERT(pair_inside_frame, fill_pair_q |-> frame_active_q)
+  `SGR_ASSERT(compressed_tdm_n_even,
+              frame_active_q && frame_compress && !frame_ddm |-> ctx_i[frame_slot_q].prof.n_log2 != '0)
+  `SGR_ASSERT(pair_not_split, fill_fire && fill_last && frame_compress && !frame_ddm |-> fill_pair_q)
+  `SGR_ASSERT(ddm_whole_runs,
+              frame_active_q && frame_ddm |-> next_range_q[$clog2(DDM_RUN_PLANES)-1:0] == '0 &&
+              32'(ctx_i[frame_slot_q].prof.n_log2) >= $clog2(DDM_RUN_PLANES))
+  `SGR_ASSERT(run_planes_in_compute, cmp_plane_q != '0 |-> cmp_ddm && buf_state_q[cmp_ptr_q] == BUF_COMPUTE)
+  `SGR_COVER(ddm_run_in_compute, cmp_fire && cmp_ddm && cmp_final)
   `SGR_ASSERT(pair_buffer_free, fill_pair_q |-> buf_state_q[fill_ptr_q] == BUF_FREE)
   `SGR_COVER(compute_waits_for_half, buf_state_q[cmp_ptr_q] == BUF_READY && !half_free[half_ptr_q])
   `SGR_COVER(frame_change_waits, buf_state_q[cmp_ptr_q] == BUF_READY && cmp_first && !cmp_idle)

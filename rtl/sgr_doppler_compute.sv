@@ -24,6 +24,10 @@ module sgr_doppler_compute
   input  logic                 job_dwin_bank_i,
   input  logic                 job_tdm_en_i,
   input  logic  [        15:0] job_tdm_step_i,
+  input  logic                 job_ddm_i,        // Doppler-division plane of an 8-plane run
+  input  logic  [         2:0] job_bands_i,
+  input  logic  [         2:0] job_plane_i,      // plane of the run in the buffer
+  input  logic                 job_final_i,      // last plane of the buffer
   output logic                 idle_o,
   // PLANE BUFFER PORTS
   output logic                 rd_en_o,
@@ -64,10 +68,37 @@ module sgr_doppler_compute
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned WIN_SHIFT = 15;
 
+  localparam int unsigned DDM_GROUPS = NUM_RX / LANES;  // channel groups of a chirp
+  localparam int unsigned DDM_STEP = DDM_GROUPS % NUM_BANKS;
+  localparam int unsigned LINEAR_W = $clog2(LOOPS_MAX * GROUPS);  // group index in a buffer
+  localparam int unsigned RECIP_SHIFT = 18;
+  localparam int unsigned RECIP_SIXTH = 43691;  // ceil(2^18 / 6)
+
   typedef struct packed {
-    logic [BUF_W-1:0] buf_idx;
-    logic             half;
+    logic [BUF_W-1:0]    buf_idx;
+    logic                half;
+    logic                ddm;
+    logic                run_end;  // last plane of the buffer
+    logic [LINEAR_W-1:0] base;  // first group of the plane
   } plane_t;
+
+  typedef struct packed {
+    logic [BANK_W-1:0]  bank;
+    logic [WORD_AW-1:0] word;
+  } place_t;
+
+  function automatic place_t next_place(place_t place, logic [BANK_W-1:0] step);
+    place_t next;
+    logic [BANK_W:0] sum;
+    sum = (BANK_W + 1)'(place.bank) + (BANK_W + 1)'(step);
+    next.bank = BANK_W'(sum);
+    next.word = place.word;
+    if (sum >= (BANK_W + 1)'(NUM_BANKS)) begin
+      next.bank = BANK_W'(sum - (BANK_W + 1)'(NUM_BANKS));
+      next.word = place.word + 1'b1;
+    end
+    return next;
+  endfunction
 
   // INPUT SIDE
   logic                            in_active_q;
@@ -77,6 +108,15 @@ module sgr_doppler_compute
   logic                            dwin_bank_q;
   logic                            tdm_en_q;
   logic [                    15:0] tdm_step_q;
+  logic                            ddm_q;
+  logic [                     2:0] bands_q;
+  logic [            LINEAR_W-1:0] base_q;
+  logic [            LINEAR_W-1:0] job_base;
+  place_t                          group_place_q;  // first read of the group
+  place_t                          plane_place_q;  // first read of the next plane
+  logic [             WORD_AW-1:0] ddm_word_q;
+  logic [             GROUP_W-1:0] group_last;
+  logic                            conflict;
   logic [              LOOP_W-1:0] loop_q;
   logic [             GROUP_W-1:0] group_q;
   logic [              BANK_W-1:0] bank_q;
@@ -92,7 +132,10 @@ module sgr_doppler_compute
   logic [               BUF_W-1:0] read_buf_q;
 
   assign loop_last   = LOOP_W'((1 << l_log2_q) - 1);
-  assign issue_last  = (loop_q == loop_last) && (group_q == GROUP_W'(GROUPS - 1));
+  assign job_base    = (job_ddm_i && job_plane_i != '0) ?
+      base_q + (LINEAR_W'(DDM_GROUPS) << job_l_log2_i) : '0;
+  assign group_last  = ddm_q ? GROUP_W'(DDM_GROUPS - 1) : GROUP_W'(GROUPS - 1);
+  assign issue_last  = (loop_q == loop_last) && (group_q == group_last);
   assign job_ready_o = !in_active_q && plane_push_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -104,6 +147,8 @@ module sgr_doppler_compute
       dwin_bank_q <= 1'b0;
       tdm_en_q    <= 1'b0;
       tdm_step_q  <= '0;
+      ddm_q       <= 1'b0;
+      bands_q     <= '0;
       loop_q      <= '0;
       group_q     <= '0;
       bank_q      <= '0;
@@ -116,10 +161,24 @@ module sgr_doppler_compute
       dwin_bank_q <= job_dwin_bank_i;
       tdm_en_q    <= job_tdm_en_i;
       tdm_step_q  <= job_tdm_step_i;
+      ddm_q       <= job_ddm_i;
+      bands_q     <= job_bands_i;
       loop_q      <= '0;
       group_q     <= '0;
-      bank_q      <= '0;
+      bank_q      <= (job_ddm_i && job_plane_i != '0) ? plane_place_q.bank : '0;
       col_q       <= '0;
+    end else if (issue && ddm_q) begin
+      if (loop_q == loop_last) begin
+        loop_q  <= '0;
+        group_q <= group_q + 1'b1;
+        bank_q  <= next_place(group_place_q, BANK_W'(1)).bank;
+        if (issue_last) begin
+          in_active_q <= 1'b0;
+        end
+      end else begin
+        loop_q <= loop_q + 1'b1;
+        bank_q <= next_place({bank_q, ddm_word_q}, BANK_W'(DDM_STEP)).bank;
+      end
     end else if (issue) begin
       if (loop_q == loop_last) begin
         loop_q  <= '0;
@@ -139,6 +198,38 @@ module sgr_doppler_compute
     end
   end
 
+  // DDM READ PLACES
+  // A run keeps its planes in memory order, so group G of the buffer sits in
+  // bank G mod 6 at word G / 6. Reads step through it with counters, and the
+  // next plane starts one group after the last read of this one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q        <= '0;
+      group_place_q <= '0;
+      plane_place_q <= '0;
+      ddm_word_q    <= '0;
+    end else if (job_valid_i && job_ready_o) begin
+      base_q  <= job_base;
+      if (job_ddm_i && job_plane_i != '0) begin
+        group_place_q <= plane_place_q;
+        ddm_word_q    <= plane_place_q.word;
+      end else begin
+        group_place_q <= '0;
+        ddm_word_q    <= '0;
+      end
+    end else if (issue && ddm_q) begin
+      if (loop_q == loop_last) begin
+        group_place_q <= next_place(group_place_q, BANK_W'(1));
+        ddm_word_q    <= next_place(group_place_q, BANK_W'(1)).word;
+        if (issue_last) begin
+          plane_place_q <= next_place({bank_q, ddm_word_q}, BANK_W'(1));
+        end
+      end else begin
+        ddm_word_q <= next_place({bank_q, ddm_word_q}, BANK_W'(DDM_STEP)).word;
+      end
+    end
+  end
+
   // Reads are issued only against free feed entries, so the read and window
   // stages never stall. Reads do not wait for result writes. Groups g and
   // g + 6 share a bank, and the results of g are all written about 2L + 37
@@ -146,13 +237,16 @@ module sgr_doppler_compute
   logic word_valid_q;
   logic mul_valid_q;
 
-  assign issue = in_active_q && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
+  // In a DDM run the results go back in fold order over every bank, so a read
+  // gives way to a result write into its bank. A TDM plane never meets one.
+  assign conflict = wr_en_o && (wr_buf_o == in_buf_q) && (wr_bank_o == bank_q);
+  assign issue = in_active_q && !conflict && (32'(feed_count) + 32'(read_q) + 32'(fetch_q) +
       32'(word_valid_q) + 32'(mul_valid_q) < FEED_DEPTH);
 
   assign rd_en_o = issue;
   assign rd_buf_o = in_buf_q;
   assign rd_bank_o = bank_q;
-  assign rd_addr_o = {loop_q, col_q};
+  assign rd_addr_o = ddm_q ? ddm_word_q : {loop_q, col_q};
   assign dwin_rd_en_o = issue;
   assign dwin_bank_o = dwin_bank_q;
   assign dwin_addr_o = loop_q;
@@ -348,7 +442,7 @@ module sgr_doppler_compute
     .rst_ni     (rst_ni),
     .in_valid_i (job_valid_i && job_ready_o),
     .in_ready_o (plane_push_ready),
-    .in_data_i  ({job_buf_i, job_half_i}),
+    .in_data_i  ({job_buf_i, job_half_i, job_ddm_i, job_final_i, job_base}),
     .out_valid_o(plane_valid),
     .out_ready_i(plane_pop),
     .out_data_o (plane),
@@ -363,7 +457,8 @@ module sgr_doppler_compute
   logic               out_plane_last;
 
   assign out_fire       = lane_out_valid[0];
-  assign out_plane_last = out_fire && lane_out_last[0] && (out_group_q == GROUP_W'(GROUPS - 1));
+  assign out_plane_last = out_fire && lane_out_last[0] &&
+      (out_group_q == (plane.ddm ? GROUP_W'(DDM_GROUPS - 1) : GROUP_W'(GROUPS - 1)));
   assign plane_pop      = out_plane_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -471,6 +566,36 @@ module sgr_doppler_compute
     end
   end
 
+  // DDM WRITE PLACE
+  // Bin m * F + j goes to row j * M + m of its plane. The group index of the
+  // row in the buffer is split into bank and word by a reciprocal multiply,
+  // exact for every index of a buffer, and replaces the TDM place at stage 4.
+  localparam int unsigned PRODUCT_W = LINEAR_W + RECIP_SHIFT;
+  localparam int unsigned DDM_STAGE = 3;
+
+  logic   [  NLOG2_W-1:0] fold_log2;
+  logic   [   LOOP_W-1:0] fold_row;
+  logic   [ LINEAR_W-1:0] linear_q;
+  logic   [ LINEAR_W-1:0] linear_sixth_q;
+  logic   [PRODUCT_W-1:0] sixth_q;
+  logic   [  WORD_AW-1:0] sixth;
+  place_t                 ddm_place_q;
+
+  assign fold_log2 = l_log2_q - NLOG2_W'(bands_q);
+  assign fold_row = ((res_bin_q & LOOP_W'((1 << fold_log2) - 1)) << bands_q) |
+      (res_bin_q >> fold_log2);
+
+  assign sixth = WORD_AW'(sixth_q >> RECIP_SHIFT);
+
+  always_ff @(posedge clk_i) begin
+    linear_q <= res_plane_q.base + (LINEAR_W'(fold_row) << $clog2(DDM_GROUPS)) +
+        LINEAR_W'(res_group_q);
+    linear_sixth_q <= linear_q;
+    sixth_q <= PRODUCT_W'(linear_q) * PRODUCT_W'(RECIP_SIXTH);
+    ddm_place_q.word <= sixth;
+    ddm_place_q.bank <= BANK_W'(linear_sixth_q) - BANK_W'(32'(sixth) * NUM_BANKS);
+  end
+
   always_ff @(posedge clk_i) begin
     side_q[1].bin   <= res_bin_q;
     side_q[1].group <= res_group_q;
@@ -481,6 +606,10 @@ module sgr_doppler_compute
     for (int k = 2; k <= TDM_STAGES; k++) begin
       side_q[k] <= side_q[k-1];
     end
+    if (side_q[DDM_STAGE].plane.ddm) begin
+      side_q[DDM_STAGE+1].bank <= ddm_place_q.bank;
+      side_q[DDM_STAGE+1].addr <= ddm_place_q.word;
+    end
 
     bin_data_q[1] <= res_data_q;
     for (int k = 2; k <= CMUL_STAGE; k++) begin
@@ -490,7 +619,7 @@ module sgr_doppler_compute
 
   // Phase index tdm_step * m * ds, kept modulo 2^16
   always_ff @(posedge clk_i) begin
-    step_slot_q  <= tdm_en_q ? PHASE_W'(tdm_step_q * slot) : '0;
+    step_slot_q  <= (tdm_en_q && !ddm_q) ? PHASE_W'(tdm_step_q * slot) : '0;
     signed_bin_q <= signed_bin;
     phase_q      <= PHASE_W'($signed({1'b0, step_slot_q}) * signed_bin_q);
   end
@@ -543,7 +672,7 @@ module sgr_doppler_compute
   assign res_last_o = tdm_side.last;
   assign res_half_o = tdm_side.plane.half;
 
-  assign done_o = tdm_valid && tdm_side.last;
+  assign done_o = tdm_valid && tdm_side.last && tdm_side.plane.run_end;
   assign done_buf_o = tdm_side.plane.buf_idx;
 
   // OVERFLOW EVENTS
@@ -570,5 +699,13 @@ module sgr_doppler_compute
   `SGR_ASSERT(job_handshake_held, job_valid_i && !job_ready_o |=> job_valid_i)
   `SGR_ASSERT(read_never_meets_write,
               rd_en_o && wr_en_o && rd_buf_o == wr_buf_o |-> rd_bank_o != wr_bank_o)
+  `SGR_ASSERT_INIT(ddm_groups_fit, DDM_GROUPS >= 1 && DDM_STEP != 0 && LINEAR_W < RECIP_SHIFT)
+  `SGR_ASSERT(ddm_sixth_exact,
+              side_valid_q[DDM_STAGE-1] && side_q[DDM_STAGE-1].plane.ddm |->
+              32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS <= 32'(linear_sixth_q) &&
+              32'(linear_sixth_q) < 32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS + NUM_BANKS)
+  `SGR_ASSERT(ddm_read_in_buffer,
+              rd_en_o && ddm_q |-> 32'(ddm_word_q) * NUM_BANKS + 32'(bank_q) < LOOPS_MAX * GROUPS)
+  `SGR_COVER(ddm_read_gives_way, in_active_q && ddm_q && conflict)
 
 endmodule

@@ -77,6 +77,12 @@ module sgr_doppler_power
   half_state_e [1:0] half_state_q;
   row_desc_t   [1:0] half_desc_q;
 
+  // A DDM row has F = L / M cells, so its size is the fold size.
+  function automatic logic [NLOG2_W-1:0] row_log2(mimo_e mimo, logic [NLOG2_W-1:0] l_log2,
+                                                  logic [2:0] bands);
+    return (mimo == MIMO_DDM) ? l_log2 - NLOG2_W'(bands) : l_log2;
+  endfunction
+
   // ACCUMULATE: SQUARES
   function automatic logic [SQUARE_W-1:0] square(logic signed [SAMPLE_W-1:0] value);
     logic signed [2*SAMPLE_W-1:0] wide;
@@ -140,7 +146,7 @@ module sgr_doppler_power
     end
   end
 
-  // ACCUMULATE: PAIR SUMS, ACCUMULATOR READ
+  // ACCUMULATE: PAIR SUMS
   logic                            pair_valid_q;
   logic [       1:0][SQUARE_W+1:0] pair_q;
   logic [LOOP_W-1:0]               pair_bin_q;
@@ -167,15 +173,13 @@ module sgr_doppler_power
     end
   end
 
-  // ACCUMULATE: ADD AND WRITE
+  // ACCUMULATE: CHANNEL SUM
   logic                         sum_valid_q;
   logic [ ACC_W-1:0]            sum_q;
   logic [LOOP_W-1:0]            sum_bin_q;
   logic                         sum_first_q;
   logic                         sum_last_q;
   logic                         sum_half_q;
-  logic [       1:0][ACC_W-1:0] acc_rd_data;
-  logic [ ACC_W-1:0]            acc_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,9 +199,68 @@ module sgr_doppler_power
     end
   end
 
+  // ACCUMULATE: FOLD AND ACCUMULATOR READ
+  // The lanes give bins in bit-reversed order, so the M bands of fold cell j
+  // arrive back to back, band 0 first and band M - 1 last. They are summed
+  // here and meet the accumulator once. A TDM row has one band.
+  mimo_e                        sum_mimo;
+  logic     [    NLOG2_W-1:0]   sum_l_log2;
+  logic     [            2:0]   sum_bands;
+  logic     [    NLOG2_W-1:0]   sum_row_log2;
+  logic     [     LOOP_W-1:0]   sum_band;
+  logic     [     LOOP_W-1:0]   sum_cell;
+  logic                         band_first;
+  logic                         band_last;
+  logic     [      ACC_W-1:0]   fold_sum;
+  logic     [      ACC_W-1:0]   fold_q;
+  logic     [1:0][ACC_W-1:0]    acc_rd_data;
+  logic     [      ACC_W-1:0]   acc_new;
+
+  assign sum_mimo = ctx_i[half_desc_q[sum_half_q].slot].prof.mimo;
+  assign sum_l_log2 = ctx_i[half_desc_q[sum_half_q].slot].prof.l_log2;
+  assign sum_bands = ctx_i[half_desc_q[sum_half_q].slot].prof.ddm_bands;
+  assign sum_row_log2 = row_log2(sum_mimo, sum_l_log2, sum_bands);
+  assign sum_band = sum_bin_q >> sum_row_log2;
+  assign sum_cell = sum_bin_q & LOOP_W'((1 << sum_row_log2) - 1);
+  assign band_first = (sum_band == '0);
+  assign band_last = (sum_band == LOOP_W'((1 << (sum_l_log2 - sum_row_log2)) - 1));
+  assign fold_sum = band_first ? sum_q : fold_q + sum_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      fold_q <= fold_sum;
+    end
+  end
+
+  // ACCUMULATE: ADD AND WRITE
+  logic              acc_valid_q;
+  logic [ ACC_W-1:0] acc_fold_q;
+  logic [LOOP_W-1:0] acc_cell_q;
+  logic              acc_first_q;
+  logic              acc_last_q;
+  logic              acc_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q <= sum_valid_q && band_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q && band_last) begin
+      acc_fold_q  <= fold_sum;
+      acc_cell_q  <= sum_cell;
+      acc_first_q <= sum_first_q;
+      acc_last_q  <= sum_last_q;
+      acc_half_q  <= sum_half_q;
+    end
+  end
+
   // The first channel group writes its sum without reading, so no clear pass
   // is needed between planes.
-  assign acc_new = sum_first_q ? sum_q : acc_rd_data[sum_half_q] + sum_q;
+  assign acc_new = acc_first_q ? acc_fold_q : acc_rd_data[acc_half_q] + acc_fold_q;
 
   // DRAIN
   logic                               half_start;
@@ -215,7 +278,9 @@ module sgr_doppler_power
   logic [                NLOG2_W-1:0] drain_l_log2;
   logic [                        4:0] drain_shift;
 
-  assign drain_l_log2 = ctx_i[half_desc_q[drain_half_q].slot].prof.l_log2;
+  assign drain_l_log2 = row_log2(ctx_i[half_desc_q[drain_half_q].slot].prof.mimo,
+                                 ctx_i[half_desc_q[drain_half_q].slot].prof.l_log2,
+                                 ctx_i[half_desc_q[drain_half_q].slot].prof.ddm_bands);
   assign drain_shift = ctx_i[half_desc_q[drain_half_q].slot].prof.power_shift;
   assign drain_loops = (LOOP_W + 1)'(1) << drain_l_log2;
   assign drain_last_idx = LOOP_W'(drain_loops - 1'b1);
@@ -251,11 +316,11 @@ module sgr_doppler_power
     logic [LOOP_W-1:0] rd_addr;
     logic              wr_en;
 
-    assign acc_rd   = pair_valid_q && !pair_first_q && (pair_half_q == 1'(h));
+    assign acc_rd   = sum_valid_q && band_last && !sum_first_q && (sum_half_q == 1'(h));
     assign drain_rd = drain_read && (drain_half_q == 1'(h));
     assign rd_en    = acc_rd || drain_rd;
-    assign rd_addr  = drain_rd ? drain_idx_q : pair_bin_q;
-    assign wr_en    = sum_valid_q && (sum_half_q == 1'(h));
+    assign rd_addr  = drain_rd ? drain_idx_q : sum_cell;
+    assign wr_en    = acc_valid_q && (acc_half_q == 1'(h));
 
     sgr_ram_1r1w #(
       .WIDTH(ACC_W),
@@ -266,7 +331,7 @@ module sgr_doppler_power
       .rd_addr_i(rd_addr),
       .rd_data_o(acc_rd_data[h]),
       .wr_en_i  (wr_en),
-      .wr_addr_i(sum_bin_q),
+      .wr_addr_i(acc_cell_q),
       .wr_data_i(acc_new)
     );
 
@@ -385,7 +450,7 @@ module sgr_doppler_power
         half_state_q[h] <= HALF_FREE;
       end else if (start_i && (start_half_i == 1'(h))) begin
         half_state_q[h] <= HALF_ACCUM;
-      end else if (sum_valid_q && sum_last_q && (sum_half_q == 1'(h))) begin
+      end else if (acc_valid_q && acc_last_q && (acc_half_q == 1'(h))) begin
         half_state_q[h] <= HALF_FULL;
       end else if (half_start && (drain_half_q == 1'(h))) begin
         half_state_q[h] <= HALF_DRAIN;
@@ -461,7 +526,8 @@ module sgr_doppler_power
     .count_o    (ring_count)
   );
 
-  assign out_l_log2  = ctx_i[row_out.slot].prof.l_log2;
+  assign out_l_log2  = row_log2(ctx_i[row_out.slot].prof.mimo, ctx_i[row_out.slot].prof.l_log2,
+                                ctx_i[row_out.slot].prof.ddm_bands);
   assign pow_valid_o = cell_valid && row_valid;
   assign pow_fire    = pow_valid_o && pow_ready_i;
 
@@ -489,6 +555,9 @@ module sgr_doppler_power
   `SGR_COVER(
       row_waits_for_ring,
       half_state_q[drain_half_q] == HALF_FULL && !drain_active_q && 32'(ring_count) + 32'(drain_loops) > RING_DEPTH)
+  `SGR_ASSERT(last_result_ends_fold, sum_valid_q && sum_last_q |-> band_last)
+  `SGR_COVER(fold_of_sixteen_bands, sum_valid_q && band_last && !band_first &&
+             sum_mimo == MIMO_DDM && sum_bands == 3'd4)
   `SGR_ASSERT(start_on_free_half, start_i |-> half_state_q[start_half_i] == HALF_FREE)
   `SGR_ASSERT(ring_never_full, shift_valid_q |-> ring_in_ready)
   `SGR_ASSERT(beats_never_full, beat_push |-> beat_in_ready)

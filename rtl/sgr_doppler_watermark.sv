@@ -44,6 +44,8 @@ module sgr_doppler_watermark
   err_flags_t [1:0]            flags_q;
   logic       [1:0][RANGE_W:0] level;
   logic       [1:0][RANGE_W:0] planes_total;
+  logic       [1:0]            ddm;
+  logic       [1:0][RANGE_W:0] rows_level;
   logic       [1:0]            behind;
   logic                        publish;
   logic                        publish_slot;
@@ -52,7 +54,12 @@ module sgr_doppler_watermark
     logic start;
 
     assign start = frame_fire_i && (frame_slot_i == 1'(s));
-    assign level[s] = (planes_done_q[s] < rows_done_q[s]) ? planes_done_q[s] : rows_done_q[s];
+    // A DDM write-back completes eight planes, and the count moves only when
+    // their eight rows are in as well.
+    assign ddm[s] = (ctx_i[s].prof.mimo == MIMO_DDM);
+    assign rows_level[s] = ddm[s] ?
+        (rows_done_q[s] & ~(RANGE_W + 1)'(DDM_RUN_PLANES - 1)) : rows_done_q[s];
+    assign level[s] = (planes_done_q[s] < rows_level[s]) ? planes_done_q[s] : rows_level[s];
     assign planes_total[s] = (RANGE_W + 1)'(1) << ctx_i[s].prof.n_log2;
     assign behind[s] = (level[s] != published_q[s]);
 
@@ -69,7 +76,8 @@ module sgr_doppler_watermark
         flags_q[s]       <= '0;
       end else begin
         if (done_plane_i && (done_slot_i == 1'(s))) begin
-          planes_done_q[s] <= planes_done_q[s] + 1'b1;
+          planes_done_q[s] <= planes_done_q[s] + (ddm[s] ? (RANGE_W + 1)'(DDM_RUN_PLANES) :
+              (RANGE_W + 1)'(1));
         end
         if (done_row_i && (done_slot_i == 1'(s))) begin
           rows_done_q[s] <= rows_done_q[s] + 1'b1;
@@ -99,6 +107,9 @@ module sgr_doppler_watermark
     end
 
     `SGR_ASSERT(no_start_while_behind, start |-> !behind[s])
+    `SGR_ASSERT(ddm_moves_by_run,
+                ddm[s] |-> planes_done_q[s][$clog2(DDM_RUN_PLANES)-1:0] == '0 &&
+                published_q[s][$clog2(DDM_RUN_PLANES)-1:0] == '0)
   end
 
   // PUBLISH
