@@ -47,6 +47,7 @@ module sgr_doppler_power
   localparam int unsigned ROW_QUEUE = 4;
   localparam int unsigned BURST_QUEUE = 4;
   localparam int unsigned BURST_BYTES = MAX_BURST * AXI_DATA_W / 8;
+  localparam int unsigned BURST_DELAY = 2;  // beat queue read latency
 
   typedef enum logic [1:0] {
     HALF_FREE,
@@ -277,6 +278,7 @@ module sgr_doppler_power
   logic [                   LOOP_W:0] drain_loops;
   logic [                NLOG2_W-1:0] drain_l_log2;
   logic [                        4:0] drain_shift;
+  logic [                BURST_DELAY-1:0] burst_delay_q;
 
   assign drain_l_log2 = row_log2(ctx_i[half_desc_q[drain_half_q].slot].prof.mimo,
                                  ctx_i[half_desc_q[drain_half_q].slot].prof.l_log2,
@@ -290,7 +292,7 @@ module sgr_doppler_power
   assign half_start = !drain_active_q && (half_state_q[drain_half_q] == HALF_FULL) &&
       (32'(ring_count) + 32'(drain_loops) <= RING_DEPTH) && row_in_ready &&
       (32'(beat_count) + 32'(drain_loops) / CELLS_PER_BEAT <= ROW_BEATS_MAX) &&
-      (32'(burst_count) + 2 <= BURST_QUEUE);
+      (32'(burst_count) + 32'($countones(burst_delay_q)) + 2 <= BURST_QUEUE);
   assign drain_read = drain_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,6 +423,26 @@ module sgr_doppler_power
     .count_o    (beat_count)
   );
 
+  // A burst is offered only when its first beat can leave the beat queue.
+  // The queue sits behind a RAM with a two-cycle read, and a one-beat row
+  // (F = 8) pushes its beat and its burst in the same cycle.
+  burst_t [BURST_DELAY-1:0] burst_held_q;
+  logic                     burst_out_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_delay_q <= '0;
+    end else begin
+      burst_delay_q <= {burst_delay_q[BURST_DELAY-2:0], burst_push};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    burst_held_q <= {burst_held_q[BURST_DELAY-2:0], burst_in};
+  end
+
+  assign burst_out_push = burst_delay_q[BURST_DELAY-1];
+
   burst_t burst_out;
 
   sgr_fifo #(
@@ -429,9 +451,9 @@ module sgr_doppler_power
   ) u_bursts (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (burst_push),
+    .in_valid_i (burst_out_push),
     .in_ready_o (burst_in_ready),
-    .in_data_i  (burst_in),
+    .in_data_i  (burst_held_q[BURST_DELAY-1]),
     .out_valid_o(burst_valid_o),
     .out_ready_i(burst_ready_i),
     .out_data_o (burst_out),
@@ -561,7 +583,8 @@ module sgr_doppler_power
   `SGR_ASSERT(start_on_free_half, start_i |-> half_state_q[start_half_i] == HALF_FREE)
   `SGR_ASSERT(ring_never_full, shift_valid_q |-> ring_in_ready)
   `SGR_ASSERT(beats_never_full, beat_push |-> beat_in_ready)
-  `SGR_ASSERT(bursts_never_full, burst_push |-> burst_in_ready)
+  `SGR_ASSERT(bursts_never_full, burst_out_push |-> burst_in_ready)
+  `SGR_ASSERT(burst_after_its_beat, burst_valid_o |-> beat_valid_o)
   `SGR_ASSERT(cell_has_row, cell_valid |-> row_valid)
   `SGR_ASSERT(pow_held, pow_valid_o && !pow_ready_i |=> pow_valid_o && $stable(pow_o))
   `SGR_ASSERT_KNOWN(pow_valid_known, pow_valid_o)

@@ -413,7 +413,9 @@ module sgr_doppler_writer
   // DATA ORDER
   // The port may pop the first beat in the cycle of the request handshake,
   // before the owner entry is queued, so the request register stands in then.
+  // A one-beat power row is then complete and queues no owner entry.
   logic                     owner_valid;
+  logic                     owner_push;
   owner_t                   owner;
   logic                     owner_pop;
   logic                     owner_in_ready;
@@ -427,7 +429,7 @@ module sgr_doppler_writer
   ) u_owner (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (req_fire),
+    .in_valid_i (owner_push),
     .in_ready_o (owner_in_ready),
     .in_data_i  ({req_pow_q, req_q.len}),
     .out_valid_o(owner_valid),
@@ -436,6 +438,7 @@ module sgr_doppler_writer
     .count_o    (owner_count)
   );
 
+  assign owner_push       = req_fire && !(wr_data_pop_i && !owner_valid && req_q.len == '0);
   assign data_pow         = owner_valid ? owner.pow : req_pow_q;
   assign data_len         = owner_valid ? owner.len : req_q.len;
   assign owner_pop        = wr_data_pop_i && (data_beat_q == data_len);
@@ -500,6 +503,7 @@ module sgr_doppler_writer
   `SGR_ASSERT(pop_has_request, wr_data_pop_i |-> owner_valid || req_fire)
   `SGR_ASSERT(pop_has_data, wr_data_pop_i |-> (data_pow ? pow_beat_valid_i : wb_beat_valid))
   `SGR_COVER(pop_in_handshake_cycle, wr_data_pop_i && !owner_valid)
+  `SGR_COVER(one_beat_burst_in_handshake_cycle, req_fire && !owner_push)
   `SGR_COVER(power_row_between_bursts, take_pow && wb_burst_valid)
   `SGR_ASSERT(done_has_request, wr_done_i |-> pending_valid)
   `SGR_ASSERT(owner_never_full, req_fire |-> owner_in_ready)

@@ -27,7 +27,8 @@ module fv_doppler_once_sva
   logic [1:0] held_q;
   logic [1:0][WIDE_W-1:0] base_q;
   logic [1:0][WIDE_W-1:0] limit_q;
-  logic [1:0][K_W-1:0] planes_q;
+  logic [1:0][K_W-1:0] planes_q;  // fill and write-back jobs, planes or DDM runs
+  logic [1:0][K_W-1:0] total_q;  // planes
   logic [1:0][K_W-1:0] plane_bursts_q;
   logic [1:0][K_W-1:0] read_q;  // read bursts of the frame
   logic [1:0][K_W-1:0] handed_q;  // planes handed to the writer
@@ -40,12 +41,18 @@ module fv_doppler_once_sva
   for (genvar s = 0; s < 2; s++) begin : g_slot
     logic [WIDE_W-1:0] plane_bytes;
 
-    assign plane_bytes = WIDE_W'(NUM_VCH * (ctx_i[s].prof.compress ? 2 : 4)) << ctx_i[s].prof.l_log2;
+    logic ddm;
+
+    // A DDM job is a run of eight planes of NUM_RX channels
+    assign ddm = (ctx_i[s].prof.mimo == MIMO_DDM);
+    assign plane_bytes = ddm ?
+        (WIDE_W'(DDM_RUN_PLANES * NUM_RX * (ctx_i[s].prof.compress ? 2 : 4)) << ctx_i[s].prof.l_log2) :
+        (WIDE_W'(NUM_VCH * (ctx_i[s].prof.compress ? 2 : 4)) << ctx_i[s].prof.l_log2);
     assign rd_in[s] = held_q[s] && WIDE_W'(rd_addr_i) >= base_q[s] && WIDE_W'(rd_addr_i) < limit_q[s];
     assign wb_in[s] = held_q[s] && WIDE_W'(wb_addr_i) >= base_q[s] && WIDE_W'(wb_addr_i) < limit_q[s];
     assign wr_in[s] = held_q[s] && WIDE_W'(wr_addr_i) >= base_q[s] && WIDE_W'(wr_addr_i) < limit_q[s];
     assign finish[s] = held_q[s] && wm_valid_i && wm_slot_i == 1'(s)
-        && K_W'(wm_count_i) == planes_q[s];
+        && K_W'(wm_count_i) == total_q[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -53,6 +60,7 @@ module fv_doppler_once_sva
         base_q[s] <= '0;
         limit_q[s] <= '0;
         planes_q[s] <= '0;
+        total_q[s] <= '0;
         plane_bursts_q[s] <= '0;
         read_q[s] <= '0;
         handed_q[s] <= '0;
@@ -60,8 +68,10 @@ module fv_doppler_once_sva
       end else if (frame_fire_i && frame_slot_i == 1'(s)) begin
         held_q[s] <= 1'b1;
         base_q[s] <= WIDE_W'(ctx_i[s].cube_base);
-        limit_q[s] <= WIDE_W'(ctx_i[s].cube_base) + (plane_bytes << ctx_i[s].prof.n_log2);
-        planes_q[s] <= K_W'(1) << ctx_i[s].prof.n_log2;
+        limit_q[s] <= WIDE_W'(ctx_i[s].cube_base) + (plane_bytes << ctx_i[s].prof.n_log2) /
+            WIDE_W'(ddm ? DDM_RUN_PLANES : 1);
+        planes_q[s] <= (K_W'(1) << ctx_i[s].prof.n_log2) / K_W'(ddm ? DDM_RUN_PLANES : 1);
+        total_q[s] <= K_W'(1) << ctx_i[s].prof.n_log2;
         plane_bursts_q[s] <= K_W'(plane_bytes / WIDE_W'(BURST_BYTES));
         read_q[s] <= '0;
         handed_q[s] <= '0;

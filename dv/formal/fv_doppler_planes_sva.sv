@@ -21,9 +21,19 @@ module fv_doppler_planes_sva
 
   localparam int unsigned ROW_BYTES = NUM_VCH * 4;  // one loop of every channel
   localparam int unsigned BLOCK_ROW_BYTES = NUM_VCH * 2;  // the same, compressed
+  localparam int unsigned CHIRP_BYTES = NUM_RX * 4;  // one DDM chirp of every channel
+  localparam int unsigned BLOCK_CHIRP_BYTES = NUM_RX * 2;
 
   function automatic addr_t plane_size(profile_t prof);
+    if (prof.mimo == MIMO_DDM) begin
+      return addr_t'(prof.compress ? BLOCK_CHIRP_BYTES : CHIRP_BYTES) << prof.l_log2;
+    end
     return addr_t'(prof.compress ? BLOCK_ROW_BYTES : ROW_BYTES) << prof.l_log2;
+  endfunction
+
+  // Planes of one fill or write-back job
+  function automatic logic [RANGE_W:0] job_planes(profile_t prof);
+    return (prof.mimo == MIMO_DDM) ? (RANGE_W + 1)'(DDM_RUN_PLANES) : (RANGE_W + 1)'(1);
   endfunction
 
   // PLANES OF THE FRAME IN FILL AND WRITE-BACK
@@ -46,10 +56,10 @@ module fv_doppler_planes_sva
         slot_q <= frame_slot_i;
         fill_next_q <= '0;
       end else if (fill_fire_i) begin
-        fill_next_q <= fill_next_q + 1'b1;
+        fill_next_q <= fill_next_q + job_planes(ctx_i[slot_q].prof);
       end
       if (wb_fire_i) begin
-        wb_next_q <= (wb_first_i ? '0 : wb_next_q) + 1'b1;
+        wb_next_q <= (wb_first_i ? '0 : wb_next_q) + job_planes(ctx_i[wb_slot_i].prof);
       end
     end
   end

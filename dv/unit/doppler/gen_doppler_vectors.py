@@ -69,6 +69,26 @@ def tone(n, loops, vch, amplitude, bin_index):
     return re.astype(np.int64), im.astype(np.int64)
 
 
+def band_tones(rng, n, loops, rx, bands, amplitude):
+    """One tone in every band at the same fold cell of each range bin, random
+    phase per channel and band, so every folded cell of a row sums M strong
+    bins."""
+    fold = loops // bands
+    loop = np.arange(loops)[None, :, None]
+    re = np.zeros((n, loops, rx))
+    im = np.zeros((n, loops, rx))
+    for r in range(n):
+        cell = int(rng.integers(0, fold))
+        for band in range(bands):
+            phase = rng.uniform(0, 2 * np.pi, rx)[None, None, :]
+            arg = 2 * np.pi * (band * fold + cell) * loop / loops + phase
+            re[r] += amplitude / bands * np.cos(arg[0])
+            im[r] += amplitude / bands * np.sin(arg[0])
+    re = np.clip(np.round(re), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(im), -32768, 32767).astype(np.int64)
+    return re, im
+
+
 def beats(re, im):
     """Cube samples to 256-bit beat values, sample order as in DRAM."""
     words = ((np.asarray(im, dtype=np.int64) & 0xFFFF) << 16) | (np.asarray(re, dtype=np.int64) & 0xFFFF)
@@ -94,15 +114,14 @@ def power_beats(power):
 
 
 def compressed_beats(re, im):
-    """Cube samples to block words, one per 16 channels of a row, and the clip count."""
-    n, loops, _ = re.shape
+    """Cube samples to block words, one per 16 samples in memory order, and the clip count."""
+    n = re.shape[0]
     out = []
     clips = 0
     for r in range(n):
-        for loop in range(loops):
-            words, row_clips = encode_row(re[r, loop], im[r, loop])
-            out.extend(words)
-            clips += row_clips
+        words, row_clips = encode_row(re[r].reshape(-1), im[r].reshape(-1))
+        out.extend(words)
+        clips += row_clips
     return out, clips
 
 
@@ -121,6 +140,15 @@ def plant_exponent(rng, words, exponent):
 
 def frame_list(text):
     return [int(f) for f in text.split(",")] if text else []
+
+
+def ddm_list(text):
+    """frame:ddm_bands pairs, comma separated"""
+    pairs = {}
+    for item in text.split(","):
+        frame, _, bands = item.partition(":")
+        pairs[int(frame)] = int(bands)
+    return pairs
 
 
 def write_region(out, base, values):
@@ -147,6 +175,14 @@ def main():
                         help="compressed frames that get one input block with exponent 12")
     parser.add_argument("--encoder-clips", type=frame_list, default=[],
                         help="compressed frames that must clip in the write-back encoder")
+    parser.add_argument("--ddm", type=ddm_list, default={},
+                        help="Doppler-division frames as frame:ddm_bands, their cube NUM_RX "
+                             "channels per chirp")
+    parser.add_argument("--band-tones", action="store_true",
+                        help="DDM frames get a tone in every band at one fold cell instead of "
+                             "targets and noise, with a rectangular window in bank 0")
+    parser.add_argument("--saturated", type=frame_list, default=[],
+                        help="frames whose power map must reach 2^32 - 1")
     args = parser.parse_args()
     if args.vch % CHANNELS:
         sys.exit(f"{args.vch} channels are not a whole number of blocks")
@@ -155,7 +191,12 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     args.out.mkdir(parents=True, exist_ok=True)
-    tables = window_tables(rng, args.frame, args.tone is not None)
+    rx = args.vch // NUM_TX
+    for number, bands in args.ddm.items():
+        spec = args.frame[number]
+        if spec[0] < 3 or spec[1] - bands < 3 or len(spec) == 7:
+            sys.exit(f"frame {number}: a DDM frame needs N >= 8, F >= 8 and no TDM correction")
+    tables = window_tables(rng, args.frame, args.tone is not None or args.band_tones)
     slot_frames = [0, 0]
 
     with open(args.out / "frames.txt", "w") as frames, \
@@ -171,10 +212,15 @@ def main():
             power_base = POWER_BASE[slot] + slot_frames[slot] * SLOT_STRIDE
             slot_frames[slot] += 1
 
-            if args.tone is None:
-                re, im = samples(rng, n, loops, args.vch, amplitude)
+            ddm = number in args.ddm
+            bands = 1 << args.ddm[number] if ddm else None
+            channels = rx if ddm else args.vch
+            if ddm and args.band_tones:
+                re, im = band_tones(rng, n, loops, channels, bands, amplitude)
+            elif args.tone is None:
+                re, im = samples(rng, n, loops, channels, amplitude)
             else:
-                re, im = tone(n, loops, args.vch, amplitude, args.tone)
+                re, im = tone(n, loops, channels, amplitude, args.tone)
             compress = int(number in args.compressed)
             format_error = False
             if compress:
@@ -185,7 +231,7 @@ def main():
                 re, im, format_error = decoded(cube_in, re.shape)
             else:
                 cube_in = beats(re, im)
-            dop_re, dop_im, overflow = doppler(re, im, l_log2, scale, tables[bank])
+            dop_re, dop_im, overflow = doppler(re, im, l_log2, scale, tables[bank], bands)
             clipped = False
             if tdm_en:
                 from sgr_model.stages import tdm_correct
@@ -195,7 +241,9 @@ def main():
                 if args.correction_clips and (overflow or not clipped):
                     sys.exit(f"frame {number}: transform clip {overflow}, correction clip {clipped}")
                 overflow = overflow or clipped
-            power = power_map(dop_re, dop_im, shift)
+            power = power_map(dop_re, dop_im, shift, bands)
+            if number in args.saturated and not np.any(power == 0xFFFFFFFF):
+                sys.exit(f"frame {number}: no power cell saturates")
             if compress:
                 cube_out, clips = compressed_beats(dop_re, dop_im)
                 if number in args.encoder_clips and not clips:
@@ -208,13 +256,15 @@ def main():
 
             frames.write(f"{number} {slot} {n_log2} {l_log2} {scale} {shift} {bank} "
                          f"{cube_base:x} {power_base:x} {int(overflow)} {tdm_en} {tdm_step} "
-                         f"{compress} {int(format_error)}\n")
+                         f"{compress} {int(format_error)} {int(ddm)} "
+                         f"{args.ddm.get(number, 0)}\n")
             write_region(mem_in, cube_base, cube_in)
             write_region(mem_exp, cube_base, cube_out)
             write_region(mem_exp, power_base, power_beats(power))
             print(f"frame {number}: slot {slot} N {n} L {loops} scale {scale:#x} shift {shift} "
                   f"bank {bank} tdm {tdm_en} step {tdm_step} overflow {overflow} "
-                  f"compressed {compress} format error {format_error}")
+                  f"compressed {compress} format error {format_error} "
+                  f"ddm {int(ddm)} bands {bands} power max {int(np.max(power)):#x}")
 
     with open(args.out / "dwin.txt", "w") as out:
         for table in tables:

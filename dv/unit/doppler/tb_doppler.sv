@@ -104,6 +104,7 @@ module tb_doppler;
   int unsigned ecc_shots = 0;  // single shots into random code bits after the double error
   bit cfar_hold_blocks = 1'b0;  // the hold must stop the first frame short of its last plane
   int unsigned min_read_run = 0;  // longest run of back-to-back read beats must reach this
+  bit wb_full_rate = 1'b0;  // every DDM write-back reads one beat per cycle but for power beats
   int errors = 0;
 
   // FRAMES AND MEMORY
@@ -122,6 +123,8 @@ module tb_doppler;
   bit f_axi[MAX_FRAMES];  // an error response was injected
   bit f_compress[MAX_FRAMES];
   bit f_format[MAX_FRAMES];  // an input block has an exponent over 9
+  bit f_ddm[MAX_FRAMES];
+  int unsigned f_bands[MAX_FRAMES];  // log2 of M
 
   beat_t mem[longint unsigned];
   beat_t expect_mem[longint unsigned];
@@ -136,7 +139,12 @@ module tb_doppler;
   endfunction
 
   function automatic longint unsigned plane_bytes(int f);
-    return frame_loops(f) * NUM_VCH * (f_compress[f] ? 2 : 4);
+    return frame_loops(f) * (f_ddm[f] ? NUM_RX : NUM_VCH) * (f_compress[f] ? 2 : 4);
+  endfunction
+
+  // Power row cells, F = L / M in a DDM frame
+  function automatic longint unsigned row_cells(int f);
+    return frame_loops(f) >> (f_ddm[f] ? f_bands[f] : 0);
   endfunction
 
   function automatic int unsigned urand(int unsigned low, int unsigned high);
@@ -162,7 +170,7 @@ module tb_doppler;
     longint unsigned addr;
     beat_t data;
     int unsigned number, slot, nlog2, llog2, scale, shift, bank, ovf, tdm_en, tdm_step;
-    int unsigned compress, format_error;
+    int unsigned compress, format_error, ddm, bands;
     longint unsigned cube, power;
     logic [15:0] coef;
 
@@ -170,7 +178,7 @@ module tb_doppler;
     if (fd == 0) $fatal(1, "no frames.txt in %s", vectors);
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %h %h %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %h %h %d %d %d %d %d %d %d\n",
         number,
         slot,
         nlog2,
@@ -184,8 +192,10 @@ module tb_doppler;
         tdm_en,
         tdm_step,
         compress,
-        format_error
-    ) == 14) begin
+        format_error,
+        ddm,
+        bands
+    ) == 16) begin
       f_slot[num_frames]  = slot;
       f_nlog2[num_frames] = nlog2;
       f_llog2[num_frames] = llog2;
@@ -200,6 +210,8 @@ module tb_doppler;
       f_axi[num_frames]   = 1'b0;
       f_compress[num_frames] = compress[0];
       f_format[num_frames] = format_error[0];
+      f_ddm[num_frames] = ddm[0];
+      f_bands[num_frames] = bands;
       num_frames++;
     end
     $fclose(fd);
@@ -239,13 +251,10 @@ module tb_doppler;
         index = (byte_addr - f_cube[f]) / plane_bytes(f);
         return f;
       end
-      if (byte_addr >= f_power[f] && byte_addr < f_power[f] + frame_planes(
-              f
-          ) * frame_loops(
-              f
-          ) * 4) begin
+      if (byte_addr >= f_power[f] && byte_addr < f_power[f] + frame_planes(f) * row_cells(f) * 4)
+      begin
         kind  = 1;
-        index = (byte_addr - f_power[f]) / (frame_loops(f) * 4);
+        index = (byte_addr - f_power[f]) / (row_cells(f) * 4);
         return f;
       end
     end
@@ -276,6 +285,8 @@ module tb_doppler;
     ctx[s].prof.tdm_en <= f_tdm_en[f];
     ctx[s].prof.tdm_step <= 16'(f_tdm_step[f]);
     ctx[s].prof.compress <= f_compress[f];
+    ctx[s].prof.mimo <= f_ddm[f] ? MIMO_DDM : MIMO_TDM;
+    ctx[s].prof.ddm_bands <= 3'(f_bands[f]);
     ctx[s].frame <= FRAME_W'(f + 16'h100);
     ctx[s].cube_base <= addr_t'(f_cube[f]);
     ctx[s].power_base <= addr_t'(f_power[f]);
@@ -478,11 +489,15 @@ module tb_doppler;
       if (dones.size() != 0 && dones[0].due <= cycle) begin
         int kind, f;
         longint unsigned index;
-        f = region(dones[0].beat_addr, kind, index);
-        if (f >= 0) begin
-          if (kind == 0) plane_done[f*4096+index] += dones[0].beats;
-          else row_done[f*4096+index] += dones[0].beats;
+        // A compressed DDM burst can cover two planes, so beats are counted one by one
+        for (int b = 0; b < dones[0].beats; b++) begin
+          f = region(dones[0].beat_addr + b, kind, index);
+          if (f >= 0) begin
+            if (kind == 0) plane_done[f*4096+index] += 1;
+            else row_done[f*4096+index] += 1;
+          end
         end
+        f = region(dones[0].beat_addr, kind, index);
         wr_done <= 1'b1;
         if (inject_err && done_total == 5) begin
           wr_err <= 1'b1;
@@ -524,14 +539,12 @@ module tb_doppler;
         if (f >= num_frames) begin
           fail("power cell after the last frame");
         end else begin
-          byte_addr = f_power[f] + (longint'(cell_range) * frame_loops(f) + cell_bin) * 4;
+          byte_addr = f_power[f] + (longint'(cell_range) * row_cells(f) + cell_bin) * 4;
           beat = expect_mem[byte_addr/BEAT_BYTES];
           want = beat[(byte_addr%BEAT_BYTES)*8+:POWER_W];
           if (pow.frame != FRAME_W'(f + 16'h100) || pow.slot != f_slot[f][0] ||
               pow.range != RANGE_W'(cell_range) || pow.doppler != LOOP_W'(cell_bin) ||
-              pow.last_bin != (cell_bin == frame_loops(
-                  f
-              ) - 1) || pow.last_row != (cell_range == frame_planes(
+              pow.last_bin != (cell_bin == row_cells(f) - 1) || pow.last_row != (cell_range == frame_planes(
                   f
               ) - 1) || pow.power != want) begin
             fail($sformatf(
@@ -550,7 +563,7 @@ module tb_doppler;
                  ));
           end
           cell_bin++;
-          if (cell_bin == frame_loops(f)) begin
+          if (cell_bin == row_cells(f)) begin
             cell_bin = 0;
             cell_range++;
             if (cell_range == frame_planes(f)) begin
@@ -608,15 +621,14 @@ module tb_doppler;
         if (f < 0 || frame_complete[f]) begin
           fail("watermark for a slot without a frame in flight");
         end else begin
-          if (wm_count <= wm_last[f] || wm_count > frame_planes(f)) begin
+          if (wm_count <= wm_last[f] || wm_count > frame_planes(f) ||
+              (f_ddm[f] && wm_count % DDM_RUN_PLANES != 0)) begin
             fail($sformatf("frame %0d watermark %0d after %0d", f, wm_count, wm_last[f]));
           end
           for (int r = wm_last[f]; r < wm_count; r++) begin
             if (plane_done[f*4096+r] != plane_bytes(
                     f
-                ) / BEAT_BYTES || row_done[f*4096+r] != frame_loops(
-                    f
-                ) * 4 / BEAT_BYTES) begin
+                ) / BEAT_BYTES || row_done[f*4096+r] != row_cells(f) * 4 / BEAT_BYTES) begin
               fail($sformatf(
                    "frame %0d watermark %0d before plane %0d is written (%0d, %0d beats)",
                    f,
@@ -744,6 +756,48 @@ module tb_doppler;
     end
   endtask
 
+  // WRITE-BACK RATE
+  // From the first to the last buffer read of a DDM write-back, a cycle
+  // without a read is allowed only for a power-row beat taken from the data
+  // queue, which the writer sends first.
+  bit wb_open = 1'b0;
+  bit wb_open_ddm = 1'b0;
+  longint unsigned wb_reads = 0;
+  longint unsigned wb_idle = 0;
+  longint unsigned wb_power_beats = 0;
+  longint unsigned wb_runs = 0;
+  longint unsigned wb_worst_idle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.wb_fire) begin
+        wb_open = 1'b1;
+        wb_open_ddm = u_dut.desc_q[u_dut.wb_ptr_q].ddm;
+        wb_reads = 0;
+        wb_idle = 0;
+        wb_power_beats = 0;
+      end
+      if (wb_open) begin
+        if (u_dut.wb_rd_en) wb_reads++;
+        else if (wb_reads != 0) wb_idle++;
+        if (wr_data_pop && u_dut.u_writer.data_pow) wb_power_beats++;
+        if (u_dut.wb_released) begin
+          wb_open = 1'b0;
+          if (wb_open_ddm) begin
+            wb_runs++;
+            if (wb_idle > wb_worst_idle) wb_worst_idle = wb_idle;
+            if (wb_full_rate && wb_idle > wb_power_beats) begin
+              fail($sformatf("DDM write-back of %0d beats has %0d idle cycles, %0d power beats",
+                             wb_reads, wb_idle, wb_power_beats));
+            end
+          end
+        end
+      end
+    end else begin
+      wb_open = 1'b0;
+    end
+  end
+
   // RESULTS
   task automatic check_memory();
     int mismatches = 0;
@@ -784,7 +838,7 @@ module tb_doppler;
     for (int f = 0; f < num_frames; f++) begin
       longint unsigned ideal;
       real per_plane;
-      ideal = frame_loops(f) * NUM_VCH / 4;
+      ideal = frame_loops(f) * (f_ddm[f] ? NUM_RX : NUM_VCH) / 4;
       if (wm_last[f] > wm_first_count[f]) begin
         per_plane = real'(frame_end_cycle[f] - wm_first_cycle[f]) /
             real'(wm_last[f] - wm_first_count[f]);
@@ -867,6 +921,7 @@ module tb_doppler;
     ecc_double_first = $test$plusargs("ecc_double_first");
     void'($value$plusargs("ecc_shots=%d", ecc_shots));
     void'($value$plusargs("min_read_run=%d", min_read_run));
+    wb_full_rate = $test$plusargs("wb_full_rate");
     cfar_hold_blocks = $test$plusargs("cfar_hold_blocks");
     void'($urandom(seed));
 
@@ -941,6 +996,10 @@ module tb_doppler;
       if (wm_during_hold == 0) fail("no plane completed while CFAR was held");
     end
 
+    if (wb_runs != 0) begin
+      $display("DDM write-back: %0d runs, at most %0d cycles without a buffer read", wb_runs,
+               wb_worst_idle);
+    end
     check_memory();
     check_ecc();
     dump_results();
