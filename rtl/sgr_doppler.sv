@@ -256,6 +256,11 @@ module sgr_doppler
   logic  [  BANK_W-1:0] cmp_wr_bank;
   logic  [ WORD_AW-1:0] cmp_wr_addr;
   logic  [  WORD_W-1:0] cmp_wr_data;
+  logic                 cmp_wr2_en;
+  logic  [   BUF_W-1:0] cmp_wr2_buf;
+  logic  [  BANK_W-1:0] cmp_wr2_bank;
+  logic  [ WORD_AW-1:0] cmp_wr2_addr;
+  logic  [  WORD_W-1:0] cmp_wr2_data;
   logic                 res_valid;
   cplx_t [   LANES-1:0] res_data;
   logic  [  LOOP_W-1:0] res_bin;
@@ -326,6 +331,11 @@ module sgr_doppler
     .wr_bank_o      (cmp_wr_bank),
     .wr_addr_o      (cmp_wr_addr),
     .wr_data_o      (cmp_wr_data),
+    .wr2_en_o       (cmp_wr2_en),
+    .wr2_buf_o      (cmp_wr2_buf),
+    .wr2_bank_o     (cmp_wr2_bank),
+    .wr2_addr_o     (cmp_wr2_addr),
+    .wr2_data_o     (cmp_wr2_data),
     .dwin_rd_en_o   (dwin_rd_en_o),
     .dwin_bank_o    (dwin_bank_o),
     .dwin_addr_o    (dwin_addr_o),
@@ -490,6 +500,11 @@ module sgr_doppler
     .cmp_wr_bank_i      (cmp_wr_bank),
     .cmp_wr_addr_i      (cmp_wr_addr),
     .cmp_wr_data_i      (cmp_wr_data),
+    .cmp_wr2_en_i       (cmp_wr2_en),
+    .cmp_wr2_buf_i      (cmp_wr2_buf),
+    .cmp_wr2_bank_i     (cmp_wr2_bank),
+    .cmp_wr2_addr_i     (cmp_wr2_addr),
+    .cmp_wr2_data_i     (cmp_wr2_data),
     .wb_rd_en_i         (wb_rd_en),
     .wb_rd_buf_i        (wb_rd_buf),
     .wb_rd_pair_i       (wb_rd_pair),
@@ -540,6 +555,8 @@ module sgr_doppler
                 cmp_rd_en && cmp_rd_buf == BUF_W'(b) |-> buf_state_q[b] == BUF_COMPUTE)
     `SGR_ASSERT(compute_writes_own_buffer,
                 cmp_wr_en && cmp_wr_buf == BUF_W'(b) |-> buf_state_q[b] == BUF_COMPUTE)
+    `SGR_ASSERT(compute_second_write_own_buffer,
+                cmp_wr2_en && cmp_wr2_buf == BUF_W'(b) |-> buf_state_q[b] == BUF_COMPUTE)
     `SGR_ASSERT(write_back_reads_own_buffer,
                 wb_rd_en && wb_rd_buf == BUF_W'(b) |-> buf_state_q[b] == BUF_WB)
     `SGR_ASSERT(one_event_per_buffer, $onehot0(

@@ -33,6 +33,11 @@ module sgr_doppler_planes
   input logic [BANK_W-1:0] cmp_wr_bank_i,
   input logic [WORD_AW-1:0] cmp_wr_addr_i,
   input logic [WORD_W-1:0] cmp_wr_data_i,
+  input logic cmp_wr2_en_i,  // a second compute write, in another bank
+  input logic [BUF_W-1:0] cmp_wr2_buf_i,
+  input logic [BANK_W-1:0] cmp_wr2_bank_i,
+  input logic [WORD_AW-1:0] cmp_wr2_addr_i,
+  input logic [WORD_W-1:0] cmp_wr2_data_i,
   // WRITE-BACK READS, ONE BEAT FROM A BANK PAIR OR ONE BLOCK FROM TWO
   input logic wb_rd_en_i,
   input logic [BUF_W-1:0] wb_rd_buf_i,
@@ -67,6 +72,7 @@ module sgr_doppler_planes
   // ENCODE
   code_t [BLOCK_WORDS-1:0] fill_code;
   code_t                   cmp_code;
+  code_t                   cmp2_code;
 
   for (genvar k = 0; k < BLOCK_WORDS; k++) begin : g_fill_enc
     sgr_secded_enc #(
@@ -84,6 +90,13 @@ module sgr_doppler_planes
     .code_o(cmp_code)
   );
 
+  sgr_secded_enc #(
+    .DATA_W(WORD_W)
+  ) u_cmp2_enc (
+    .data_i(cmp_wr2_data_i),
+    .code_o(cmp2_code)
+  );
+
   // ERROR INJECTION
   // An armed injection goes into one code word, the compute word ahead of the
   // fill words, and is spent until armed drops, so a slow disarm does not hit
@@ -91,16 +104,19 @@ module sgr_doppler_planes
   logic                  spent_q;
   logic                  inject_on;
   code_t                 flip;
-  logic  [BLOCK_WORDS:0] writes;  // fill words, then the compute word
-  logic  [BLOCK_WORDS:0] target;
-  code_t [BLOCK_WORDS:0] coded;
-  code_t [BLOCK_WORDS:0] stored;
+  logic  [BLOCK_WORDS+1:0] writes;  // fill words, the compute word, the second compute word
+  logic  [BLOCK_WORDS+1:0] target;
+  code_t [BLOCK_WORDS+1:0] coded;
+  code_t [BLOCK_WORDS+1:0] stored;
 
   assign inject_on = ecc_inject_i.armed && (ecc_inject_i.continuous || !spent_q);
   assign writes = {
-    cmp_wr_en_i, {BEAT_WORDS{fill_wr_en_i && fill_wr_block_i}}, {BEAT_WORDS{fill_wr_en_i}}
+    cmp_wr2_en_i,
+    cmp_wr_en_i,
+    {BEAT_WORDS{fill_wr_en_i && fill_wr_block_i}},
+    {BEAT_WORDS{fill_wr_en_i}}
   };
-  assign coded = {cmp_code, fill_code};
+  assign coded = {cmp2_code, cmp_code, fill_code};
 
   always_comb begin
     flip = '0;
@@ -123,7 +139,7 @@ module sgr_doppler_planes
     end
   end
 
-  for (genvar w = 0; w <= BLOCK_WORDS; w++) begin : g_inject
+  for (genvar w = 0; w <= BLOCK_WORDS + 1; w++) begin : g_inject
     assign stored[w] = target[w] ? coded[w] ^ flip : coded[w];
   end
 
@@ -153,6 +169,7 @@ module sgr_doppler_planes
       logic                fill_first;  // bank takes word 0 or 1 of the fill
       logic                fill_second;  // bank takes word 2 or 3 of a block
       logic                cmp_wr_sel;
+      logic                cmp_wr2_sel;
       logic                wb_first;
       logic                wb_second;
       logic                wb_sel;
@@ -167,17 +184,21 @@ module sgr_doppler_planes
       assign fill_sel = fill_wr_en_i && (fill_wr_buf_i == BUF_W'(b)) && (fill_first || fill_second);
       assign cmp_wr_sel = cmp_wr_en_i && (cmp_wr_buf_i == BUF_W'(b)) &&
           (cmp_wr_bank_i == BANK_W'(k));
+      assign cmp_wr2_sel = cmp_wr2_en_i && (cmp_wr2_buf_i == BUF_W'(b)) &&
+          (cmp_wr2_bank_i == BANK_W'(k));
       assign wb_first = (wb_rd_pair_i == BANK_PAIR_W'(k / 2));
       assign wb_second = wb_rd_block_i && (wb_next_pair == BANK_PAIR_W'(k / 2));
       assign wb_sel = wb_rd_en_i && (wb_rd_buf_i == BUF_W'(b)) && (wb_first || wb_second);
       assign cmp_rd_sel = cmp_rd_en_i && (cmp_rd_buf_i == BUF_W'(b)) &&
           (cmp_rd_bank_i == BANK_W'(k));
 
-      assign en = fill_sel || cmp_wr_sel || wb_sel || cmp_rd_sel;
-      assign we = fill_sel || cmp_wr_sel;
+      assign en = fill_sel || cmp_wr_sel || cmp_wr2_sel || wb_sel || cmp_rd_sel;
+      assign we = fill_sel || cmp_wr_sel || cmp_wr2_sel;
 
       always_comb begin
-        if (!fill_sel) begin
+        if (cmp_wr2_sel) begin
+          wr_code = stored[BLOCK_WORDS+1];
+        end else if (!fill_sel) begin
           wr_code = stored[BLOCK_WORDS];
         end else if (fill_first) begin
           wr_code = stored[k%2];
@@ -191,6 +212,8 @@ module sgr_doppler_planes
           addr = fill_first ? fill_wr_addr_i : fill_wr_next_addr_i;
         end else if (cmp_wr_sel) begin
           addr = cmp_wr_addr_i;
+        end else if (cmp_wr2_sel) begin
+          addr = cmp_wr2_addr_i;
         end else if (wb_sel) begin
           addr = wb_first ? wb_rd_addr_i : wb_rd_next_addr_i;
         end else begin
@@ -210,7 +233,7 @@ module sgr_doppler_planes
         .rdata_o(rd_code[b][k])
       );
 
-      `SGR_ASSERT(one_access, $onehot0({fill_sel, cmp_wr_sel, wb_sel, cmp_rd_sel}))
+      `SGR_ASSERT(one_access, $onehot0({fill_sel, cmp_wr_sel, cmp_wr2_sel, wb_sel, cmp_rd_sel}))
     end
   end
 
@@ -363,6 +386,14 @@ module sgr_doppler_planes
   `SGR_ASSERT(fill_not_computed, fill_wr_en_i && cmp_rd_en_i |-> fill_wr_buf_i != cmp_rd_buf_i)
   `SGR_ASSERT(fill_not_written_back, fill_wr_en_i && wb_rd_en_i |-> fill_wr_buf_i != wb_rd_buf_i)
   `SGR_ASSERT(compute_not_written_back, cmp_wr_en_i && wb_rd_en_i |-> cmp_wr_buf_i != wb_rd_buf_i)
+  `SGR_ASSERT(second_not_written_back,
+              cmp_wr2_en_i && wb_rd_en_i |-> cmp_wr2_buf_i != wb_rd_buf_i)
+  `SGR_ASSERT(second_not_filled, cmp_wr2_en_i && fill_wr_en_i |-> cmp_wr2_buf_i != fill_wr_buf_i)
+  `SGR_ASSERT(
+      second_bank_differs,
+      cmp_wr2_en_i |-> !(cmp_wr_en_i && cmp_wr_buf_i == cmp_wr2_buf_i && cmp_wr_bank_i == cmp_wr2_bank_i) &&
+      !(cmp_rd_en_i && cmp_rd_buf_i == cmp_wr2_buf_i && cmp_rd_bank_i == cmp_wr2_bank_i))
+  `SGR_ASSERT(second_bank_legal, cmp_wr2_en_i |-> 32'(cmp_wr2_bank_i) < NUM_BANKS)
   `SGR_ASSERT(
       compute_banks_differ,
       cmp_rd_en_i && cmp_wr_en_i && cmp_rd_buf_i == cmp_wr_buf_i |-> cmp_rd_bank_i != cmp_wr_bank_i)

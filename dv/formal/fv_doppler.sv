@@ -6,6 +6,7 @@ module fv_doppler
   localparam int unsigned BURST_BYTES  = MAX_BURST * AXI_DATA_W / 8,
   localparam int unsigned PLANE_BURSTS = (NUM_VCH / 8) * LOOPS_MIN / MAX_BURST,
   localparam int unsigned PLANE_BYTES  = PLANE_BURSTS * BURST_BYTES,
+  localparam int unsigned RUN_BURSTS   = DDM_RUN_PLANES * NUM_RX * LOOPS_MIN / 8 / MAX_BURST,
   localparam int unsigned K_W          = 13,
   localparam int unsigned WIDE_W       = AXI_ADDR_W + 1
 ) (
@@ -16,6 +17,7 @@ module fv_doppler
   input addr_t [           1:0] cube_base_i,
   input logic  [           1:0] n_large_i,        // N = 256, else 128
   input logic  [           1:0] compress_i,
+  input logic  [           1:0] ddm_i,            // DDM runs of eight planes, M = 4
   input logic                   rd_req_ready_i,
   input logic                   rd_resp_valid_i,
   input logic  [     BUF_W-1:0] rd_resp_buf_i,
@@ -32,12 +34,17 @@ module fv_doppler
 );
 
   // CONTEXT
-  // Every slot runs L = 32, N of 128 or 256, raw or compressed. Only the cube
-  // base and the sizes reach the parts left in the engine.
+  // Every slot runs L = 32, N of 128 or 256, raw or compressed, TDM or DDM.
+  // Only the cube base and the sizes reach the parts left in the engine. A job
+  // is a plane in TDM and a run of eight planes in DDM, and the counts below
+  // are of jobs but for planes.
   frame_ctx_t [1:0] ctx;
   logic [1:0][RANGE_W:0] planes;
-  logic [1:0][K_W-1:0] plane_bursts;
-  logic [1:0][WIDE_W-1:0] plane_bytes;
+  logic [1:0][RANGE_W:0] jobs;
+  logic [1:0][RANGE_W:0] step;  // planes per job
+  logic [1:0][K_W-1:0] plane_bursts;  // bursts of a job
+  logic [1:0][WIDE_W-1:0] plane_bytes;  // bytes of a job
+  logic [1:0][WIDE_W-1:0] unit_bytes;  // bytes of a plane
   logic [1:0][K_W-1:0] total;  // bursts of a cube
   logic [1:0][WIDE_W-1:0] base;
   logic [1:0][WIDE_W-1:0] limit;
@@ -49,12 +56,21 @@ module fv_doppler
       ctx[s].prof.n_log2 = n_large_i[s] ? 4'd8 : 4'd7;
       ctx[s].prof.l_log2 = 4'd5;
       ctx[s].prof.compress = compress_i[s];
+      ctx[s].prof.mimo = ddm_i[s] ? MIMO_DDM : MIMO_TDM;
+      ctx[s].prof.ddm_bands = 3'd2;
       planes[s] = n_large_i[s] ? (RANGE_W + 1)'(256) : (RANGE_W + 1)'(128);
-      plane_bursts[s] = K_W'(compress_i[s] ? PLANE_BURSTS / 2 : PLANE_BURSTS);
-      plane_bytes[s] = WIDE_W'(compress_i[s] ? PLANE_BYTES / 2 : PLANE_BYTES);
-      total[s] = K_W'(planes[s]) * plane_bursts[s];
+      step[s] = ddm_i[s] ? (RANGE_W + 1)'(DDM_RUN_PLANES) : (RANGE_W + 1)'(1);
+      jobs[s] = ddm_i[s] ? planes[s] >> $clog2(DDM_RUN_PLANES) : planes[s];
+      if (ddm_i[s]) begin
+        plane_bursts[s] = K_W'(compress_i[s] ? RUN_BURSTS / 2 : RUN_BURSTS);
+      end else begin
+        plane_bursts[s] = K_W'(compress_i[s] ? PLANE_BURSTS / 2 : PLANE_BURSTS);
+      end
+      plane_bytes[s] = WIDE_W'(plane_bursts[s]) * WIDE_W'(BURST_BYTES);
+      unit_bytes[s] = ddm_i[s] ? plane_bytes[s] >> $clog2(DDM_RUN_PLANES) : plane_bytes[s];
+      total[s] = K_W'(jobs[s]) * plane_bursts[s];
       base[s] = WIDE_W'(cube_base_i[s]);
-      limit[s] = base[s] + WIDE_W'(planes[s]) * plane_bytes[s];
+      limit[s] = base[s] + WIDE_W'(jobs[s]) * plane_bytes[s];
     end
   end
 
@@ -256,11 +272,13 @@ module fv_doppler
   addr_t [1:0] cube_base_q;
   logic  [1:0] n_large_q;
   logic  [1:0] compress_q;
+  logic  [1:0] ddm_q;
 
   always_ff @(posedge clk_i) begin
     cube_base_q <= cube_base_i;
     n_large_q   <= n_large_i;
     compress_q  <= compress_i;
+    ddm_q       <= ddm_i;
   end
 
   always_comb begin
@@ -268,7 +286,7 @@ module fv_doppler
       for (int s = 0; s < 2; s++) begin
         if (held_q[s]) begin
           assume (cube_base_i[s] == cube_base_q[s] && n_large_i[s] == n_large_q[s] &&
-                  compress_i[s] == compress_q[s]);
+                  compress_i[s] == compress_q[s] && ddm_i[s] == ddm_q[s]);
         end
       end
     end
@@ -315,7 +333,8 @@ module fv_doppler
     fill_slot = u_dut.desc_q[u_dut.u_fill.buf_q].slot;
     for (int s = 0; s < 2; s++) begin
       allocated[s] = (u_dut.frame_active_q && u_dut.frame_slot_q == 1'(s)) ?
-          u_dut.next_range_q : planes[s];
+          (ddm_i[s] ? u_dut.next_range_q >> $clog2(DDM_RUN_PLANES) : u_dut.next_range_q) :
+          jobs[s];
       fill_left[s] = (u_dut.u_fill.active_q && fill_slot == 1'(s)) ?
           K_W'(u_dut.u_fill.bursts_left_q) : '0;
       in_writer[s] = (RANGE_W + 1)'(u_dut.done_plane && u_dut.done_slot == 1'(s))
@@ -335,8 +354,10 @@ module fv_doppler
       if (u_dut.frame_active_q) begin
         assert (held_q[u_dut.frame_slot_q]);
         assert (u_dut.next_range_q < planes[u_dut.frame_slot_q]);
+        assert (!ddm_i[u_dut.frame_slot_q]
+                || u_dut.next_range_q[$clog2(DDM_RUN_PLANES)-1:0] == '0);
         assert (WIDE_W'(u_dut.plane_addr_q) == base[u_dut.frame_slot_q]
-                + WIDE_W'(u_dut.next_range_q) * plane_bytes[u_dut.frame_slot_q]);
+                + WIDE_W'(u_dut.next_range_q) * unit_bytes[u_dut.frame_slot_q]);
       end
 
       // fill position
@@ -354,19 +375,23 @@ module fv_doppler
       for (int s = 0; s < 2; s++) begin
         if (held_q[s]) begin
           assert (read_q[s] <= total[s]);
-          assert (handed_q[s] <= planes[s]);
+          assert (handed_q[s] <= jobs[s]);
           assert (32'(read_q[s]) + 32'(fill_left[s]) == 32'(allocated[s]) * 32'(plane_bursts[s]));
           assert (32'(handed_q[s]) + 32'(slot_pending[s]) == 32'(allocated[s]));
-          assert (u_dut.u_watermark.planes_done_q[s] <= handed_q[s]);
+          assert (!ddm_i[s]
+                  || u_dut.u_watermark.planes_done_q[s][$clog2(DDM_RUN_PLANES)-1:0] == '0);
           assert (32'(u_dut.u_watermark.rows_done_q[s])
                   + 32'(u_dut.done_row && u_dut.done_slot == 1'(s)) <= 32'(planes[s]));
-          assert (32'(u_dut.u_watermark.planes_done_q[s]) + 32'(in_writer[s])
-                  == 32'(handed_q[s]));
+          assert (32'(u_dut.u_watermark.planes_done_q[s]) + 32'(in_writer[s]) * 32'(step[s])
+                  == 32'(handed_q[s]) * 32'(step[s]));
           assert (u_dut.u_watermark.published_q[s] <= u_dut.u_watermark.level[s]);
         end else begin
           assert (slot_pending[s] == '0);
           assert (in_writer[s] == '0);
           assert (u_dut.u_watermark.level[s] == u_dut.u_watermark.published_q[s]);
+          assert (u_dut.u_watermark.planes_done_q[s] == u_dut.u_watermark.published_q[s]);
+          assert (u_dut.u_watermark.rows_done_q[s] == u_dut.u_watermark.published_q[s]);
+          assert (u_dut.u_watermark.published_q[s][$clog2(DDM_RUN_PLANES)-1:0] == '0);
           assert (!(u_dut.done_row && u_dut.done_slot == 1'(s)));
           assert (!(u_dut.frame_active_q && u_dut.frame_slot_q == 1'(s)));
         end
@@ -392,7 +417,21 @@ module fv_doppler
       assert (at[2] -> at[1]);
       assert (at[1] -> at[0]);
       assert (u_dut.fill_ptr_q == rotate(wb_ptr, 32'(pending_count)));
-      assert (u_dut.cmp_ptr_q == rotate(wb_ptr, 32'(out_count) + 32'(u_dut.u_compute.count_q)));
+      // A DDM buffer stays at the compute pointer until its last plane job
+      assert (u_dut.cmp_ptr_q == rotate(wb_ptr, 32'(out_count) + 32'(u_dut.u_compute.count_q)
+                                        - 32'(u_dut.cmp_plane_q != '0)));
+      if (u_dut.cmp_plane_q != '0) begin
+        assert (u_dut.u_compute.count_q != '0);
+        assert (u_dut.u_compute.queue_q[u_dut.u_compute.count_q-1'b1] == u_dut.cmp_ptr_q);
+        assert (u_dut.desc_q[u_dut.cmp_ptr_q].ddm);
+        assert (state[u_dut.cmp_ptr_q] == COMPUTE);
+      end
+      for (int k = 0; k < 3; k++) begin
+        if (32'(k) < 32'(u_dut.u_compute.count_q)) begin
+          assert (u_dut.u_compute.complete_q[k] == !(32'(k) + 1 == 32'(u_dut.u_compute.count_q)
+                                                     && u_dut.cmp_plane_q != '0));
+        end
+      end
       assert (u_dut.u_compute.count_q <= pending_count - out_count);
       for (int k = 0; k < 3; k++) begin
         logic [1:0] b;
@@ -405,9 +444,12 @@ module fv_doppler
         if (at[k]) begin
           assert (held_q[u_dut.desc_q[b].slot]);
           assert (u_dut.desc_q[b].compress == compress_i[u_dut.desc_q[b].slot]);
-          assert (u_dut.desc_q[b].range == RANGE_W'(handed_q[u_dut.desc_q[b].slot] + earlier));
+          assert (u_dut.desc_q[b].ddm == ddm_i[u_dut.desc_q[b].slot]);
+          assert (32'(u_dut.desc_q[b].range) == (32'(handed_q[u_dut.desc_q[b].slot]) + 32'(earlier))
+                  * 32'(step[u_dut.desc_q[b].slot]));
+          assert (u_dut.desc_q[b].first == (u_dut.desc_q[b].range == '0));
           assert (WIDE_W'(u_dut.desc_q[b].plane_addr) == base[u_dut.desc_q[b].slot]
-                  + WIDE_W'(u_dut.desc_q[b].range) * plane_bytes[u_dut.desc_q[b].slot]);
+                  + WIDE_W'(u_dut.desc_q[b].range) * unit_bytes[u_dut.desc_q[b].slot]);
           if (32'(k) < 32'(out_count)) begin
             assert (state[b] == OUT);
           end else if (32'(k) < 32'(out_count) + 32'(u_dut.u_compute.count_q)) begin
@@ -474,13 +516,13 @@ module fv_doppler
         end
         if (wb_fire && wb_in[s]) begin
           assert (held_q[s]);
-          assert (handed_q[s] < planes[s]);
+          assert (handed_q[s] < jobs[s]);
           assert (wb_addr == base[s] + WIDE_W'(handed_q[s]) * plane_bytes[s]);
           assert (read_q[s] >= (K_W'(handed_q[s]) + 1'b1) * plane_bursts[s]);
         end
         if (held_q[s] && finish[s]) begin
           assert (read_q[s] == total[s]);
-          assert (handed_q[s] == planes[s]);
+          assert (handed_q[s] == jobs[s]);
         end
       end
       assert (pick_reads_q <= 2'd1);
@@ -497,6 +539,8 @@ module fv_doppler
       cover (pick_read);
       cover (rd_fire && compress_i[pick_slot_i] && read_q[pick_slot_i] == plane_bursts[pick_slot_i]);
       cover (rd_fire && !compress_i[pick_slot_i] && read_q[pick_slot_i] == plane_bursts[pick_slot_i]);
+      cover (rd_fire && ddm_i[pick_slot_i] && compress_i[pick_slot_i]
+             && read_q[pick_slot_i] == plane_bursts[pick_slot_i]);
     end
   end
 

@@ -22,6 +22,10 @@ module sgr_doppler_compute
   input  logic                 job_dwin_bank_i,
   input  logic                 job_tdm_en_i,
   input  logic  [        15:0] job_tdm_step_i,
+  input  logic                 job_ddm_i,
+  input  logic  [         2:0] job_bands_i,
+  input  logic  [         2:0] job_plane_i,
+  input  logic                 job_final_i,
   output logic                 idle_o,
   output logic                 rd_en_o,
   output logic  [   BUF_W-1:0] rd_buf_o,
@@ -33,6 +37,11 @@ module sgr_doppler_compute
   output logic  [  BANK_W-1:0] wr_bank_o,
   output logic  [ WORD_AW-1:0] wr_addr_o,
   output logic  [  WORD_W-1:0] wr_data_o,
+  output logic                 wr2_en_o,
+  output logic  [   BUF_W-1:0] wr2_buf_o,
+  output logic  [  BANK_W-1:0] wr2_bank_o,
+  output logic  [ WORD_AW-1:0] wr2_addr_o,
+  output logic  [  WORD_W-1:0] wr2_data_o,
   output logic                 dwin_rd_en_o,
   output logic                 dwin_bank_o,
   output logic  [  LOOP_W-1:0] dwin_addr_o,
@@ -48,30 +57,42 @@ module sgr_doppler_compute
   output logic  [NUM_BUFS-1:0] ovf_o
 );
 
-  // Planes leave in the order they came, each after a delay the harness
-  // picks, and no plane buffer word is read or written.
+  // Buffers leave in the order they came, each after a delay the harness
+  // picks and only once its last plane job is in, and no plane buffer word is
+  // read or written. A buffer enters with its first plane job.
   logic [NUM_BUFS-1:0][BUF_W-1:0] queue_q;
+  logic [NUM_BUFS-1:0] complete_q;  // every plane job of the buffer taken
   logic [1:0] count_q;
+  logic take;
   logic push;
+  logic finish;
 
-  assign job_ready_o = fv_doppler.compute_ready_i && count_q != 2'(NUM_BUFS);
-  assign push = job_valid_i && job_ready_o;
-  assign done_o = fv_doppler.compute_done_i && count_q != '0;
+  assign job_ready_o = fv_doppler.compute_ready_i && (job_plane_i != '0 || count_q != 2'(NUM_BUFS));
+  assign take = job_valid_i && job_ready_o;
+  assign push = take && job_plane_i == '0;
+  assign finish = take && job_plane_i != '0 && job_final_i;
+  assign done_o = fv_doppler.compute_done_i && count_q != '0 && complete_q[0];
   assign done_buf_o = queue_q[0];
   assign idle_o = fv_doppler.compute_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      complete_q <= '0;
     end else begin
       count_q <= count_q + 2'(push) - 2'(done_o);
       if (done_o) begin
         for (int k = 0; k < NUM_BUFS - 1; k++) begin
           queue_q[k] <= queue_q[k+1];
+          complete_q[k] <= complete_q[k+1];
         end
       end
       if (push) begin
         queue_q[count_q-2'(done_o)] <= job_buf_i;
+        complete_q[count_q-2'(done_o)] <= job_final_i;
+      end
+      if (finish) begin
+        complete_q[count_q-2'(done_o)-1'b1] <= 1'b1;
       end
     end
   end
@@ -85,6 +106,11 @@ module sgr_doppler_compute
   assign wr_bank_o = '0;
   assign wr_addr_o = '0;
   assign wr_data_o = '0;
+  assign wr2_en_o = 1'b0;
+  assign wr2_buf_o = '0;
+  assign wr2_bank_o = '0;
+  assign wr2_addr_o = '0;
+  assign wr2_data_o = '0;
   assign dwin_rd_en_o = 1'b0;
   assign dwin_bank_o = 1'b0;
   assign dwin_addr_o = '0;

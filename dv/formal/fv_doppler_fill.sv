@@ -15,6 +15,7 @@ module fv_doppler_fill
   input addr_t                 job_addr_i,
   input logic     [       3:0] job_l_log2_i,
   input logic                  job_compress_i,
+  input logic                  job_ddm_i,        // an 8-plane DDM run
   input logic                  rd_req_ready_i,
   input logic                  rd_resp_valid_i,
   input rd_resp_t              rd_resp_i,
@@ -39,7 +40,10 @@ module fv_doppler_fill
   logic    [   BUF_W-1:0] err_buf;
   logic    [ COUNT_W-1:0] job_beats;
 
-  assign job_beats = (COUNT_W'(ROW_BEATS) << job_l_log2_i) >> job_compress_i;
+  // A DDM job is a run of eight planes of L * NUM_RX samples
+  assign job_beats = job_ddm_i ?
+      (COUNT_W'(NUM_RX * DDM_RUN_PLANES / 8) << job_l_log2_i) >> job_compress_i :
+      (COUNT_W'(ROW_BEATS) << job_l_log2_i) >> job_compress_i;
 
   sgr_doppler_fill #(
     .NUM_BUFS(NUM_BUFS),
@@ -164,6 +168,7 @@ module fv_doppler_fill
   always_comb begin
     if (rst_ni && past_valid_q) begin
       cover (!open_q && issued_q == bursts_q && bursts_q != '0 && count_q == 2'd1);
+      cover (job_fire && job_ddm_i && job_compress_i && job_l_log2_i == 4'd5);
     end
   end
 

@@ -799,13 +799,15 @@ module tb_doppler;
   end
 
   // COMPUTE READS
-  longint unsigned reads_given_way = 0;
+  longint unsigned reads_given_way = 0;  // reads held by a nearly full result queue
+  longint unsigned second_writes = 0;
   longint unsigned compute_reads = 0;
   longint unsigned compute_waits = 0;  // plane jobs offered and not taken
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_compute.in_active_q && u_dut.u_compute.conflict) reads_given_way++;
+      if (u_dut.u_compute.in_active_q && u_dut.u_compute.queue_full) reads_given_way++;
+      if (u_dut.cmp_wr2_en) second_writes++;
       if (u_dut.cmp_rd_en) compute_reads++;
       if (u_dut.cmp_job_valid && !u_dut.cmp_job_ready) compute_waits++;
     end
@@ -1009,8 +1011,8 @@ module tb_doppler;
       if (wm_during_hold == 0) fail("no plane completed while CFAR was held");
     end
 
-    $display("compute: %0d word reads, %0d cycles a read gave way to a result write", compute_reads,
-             reads_given_way);
+    $display("compute: %0d word reads, %0d cycles with reads held for result writes, %0d second writes",
+             compute_reads, reads_given_way, second_writes);
     if (wb_runs != 0) begin
       $display("DDM write-back: %0d runs, at most %0d cycles without a buffer read", wb_runs,
                wb_worst_idle);
