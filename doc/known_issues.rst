@@ -41,7 +41,8 @@ Verification gaps
 - ``list_overflow_4096`` takes 3.06 million cycles (229 s of simulation on a loaded machine), because the angle engine needs 512 cycles for each of the 4,096 kept detections, and ``N = 128`` with ``L = 32`` has only 4,096 cells. It runs in ``make regress`` only, so CI checks a full list at the top level with 64 entries (``list64``) and at 4,096 entries in the detection-list unit test only.
 - ``slot_wait`` runs in ``make regress`` only. CI keeps ``slot_wait_held_plane``, where frame 2 also waits for a slot freed late, but the held burst is the first of the last plane, not the last burst, so CI does not run a slot waiting on a single outstanding write-back burst.
 - Both slots publishing in the Doppler engine in one cycle has no cover point. It was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
-- The Doppler unit tests use 2 to 16 planes, below the profile minimum of 128, to keep run time short.
+- The Doppler unit tests use 2 to 32 planes, below the profile minimum of 128, to keep run time short.
+- The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``, ``F = 8``). The second compute write port of the plane buffers is reached only through the DDM unit tests, and the plane-buffer ECC test (``tb_doppler_planes``) ties it off, so an injection into a second-port write has no test. In the ``NUM_RX = 4`` build at ``L = 32`` a DDM run takes about 55 to 59 cycles per plane against 32 of compute, because a run of 64 beats pays the read latency, and no target covers it.
 - ``enable_race`` makes ``ENABLE`` writes at and after a frame's request, and a slot that first reads FREE in the cycle of a frame's first frame-start beat or in the cycle after it, at the top level. A region write landing in the grant cycle after an ``ENABLE`` clear is tested in the control unit test only (``ctrl_request_race``).
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
@@ -62,7 +63,7 @@ Verification gaps
 Weaknesses found by review or reading
 -------------------------------------
 
-- The Doppler fill takes compressed planes in pairs, and the first plane of a pair is allocated only once the buffer after it is FREE. In the ``NUM_RX = 4`` build at ``L = 32`` and ``L = 64``, with a memory that returns a burst of the first plane after the second plane's beats, the first plane is complete only after compute has finished the plane before, so compute idles (about 70 of every 768 cycles at ``L = 32``, worked out in the design review). No target of the requirements is missed by it. A fallback that takes the first plane alone when compute nears the end of its plane was not built. That the wait ends is argued in the architecture and not proved, because the Doppler engine proof checks safety only. The allocation's term for a lone last plane of a frame cannot be reached, because ``N`` is even.
+- The Doppler fill takes compressed planes in pairs, and the first plane of a pair is allocated only once the buffer after it is FREE. In the ``NUM_RX = 4`` build at ``L = 32`` and ``L = 64``, with a memory that returns a burst of the first plane after the second plane's beats, the first plane is complete only after compute has finished the plane before, so compute idles (about 70 of every 768 cycles at ``L = 32``, worked out in the design review). No target of the requirements is missed by it. A fallback that takes the first plane alone when compute nears the end of its plane was not built. That the wait ends is argued in the architecture and not proved, because the Doppler engine proof checks safety only. The allocation has no term for a lone last plane of a frame, because ``N`` is even, which an assertion checks.
 - ``sgr_mem_port.sv`` and ``sgr_ctrl_apb.sv`` hold 625 and 605 lines of logic (no blank, comment or assertion lines), about the 600 at which a file is split, and are not split.
 - A double error on a plane buffer write-back read is credited to the right frame with no spare cycle, because the next fill can take the buffer in the cycle the error is decoded.
 - The repair unit's lookahead queue is about 5,000 flops (33 entries of 152 bits) outside the RAM wrappers. Its channel state save and restore never meet only because ingress sends whole chirps pair by pair, which an assertion checks.

@@ -115,16 +115,16 @@ module sgr_doppler
   // A compressed plane has one block beat for every two raw beats. A DDM job
   // is a run of eight planes of L * NUM_RX samples, and its power rows have
   // F = L / M cells.
-  assign frame_l_log2  = ctx_i[frame_slot_q].prof.l_log2;
+  assign frame_l_log2 = ctx_i[frame_slot_q].prof.l_log2;
   assign frame_compress = ctx_i[frame_slot_q].prof.compress;
-  assign frame_ddm     = (ctx_i[frame_slot_q].prof.mimo == MIMO_DDM);
+  assign frame_ddm = (ctx_i[frame_slot_q].prof.mimo == MIMO_DDM);
   assign frame_row_log2 = frame_ddm ?
       frame_l_log2 - NLOG2_W'(ctx_i[frame_slot_q].prof.ddm_bands) : frame_l_log2;
-  assign frame_beats   = job_beats(frame_ddm, frame_l_log2, frame_compress);
-  assign frame_planes  = (RANGE_W + 1)'(1) << ctx_i[frame_slot_q].prof.n_log2;
-  assign frame_step    = frame_ddm ? (RANGE_W + 1)'(DDM_RUN_PLANES) : (RANGE_W + 1)'(1);
+  assign frame_beats = job_beats(frame_ddm, frame_l_log2, frame_compress);
+  assign frame_planes = (RANGE_W + 1)'(1) << ctx_i[frame_slot_q].prof.n_log2;
+  assign frame_step = frame_ddm ? (RANGE_W + 1)'(DDM_RUN_PLANES) : (RANGE_W + 1)'(1);
   assign frame_ready_o = running_q && !frame_active_q;
-  assign frame_fire    = frame_valid_i && frame_ready_o;
+  assign frame_fire = frame_valid_i && frame_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -436,8 +436,9 @@ module sgr_doppler
     .job_ready_o(wb_job_ready),
     .job_buf_i(wb_ptr_q),
     .job_addr_i(desc_q[wb_ptr_q].plane_addr),
-    .job_beats_i(job_beats(desc_q[wb_ptr_q].ddm, ctx_i[desc_q[wb_ptr_q].slot].prof.l_log2,
-                           wb_compress)),
+    .job_beats_i(job_beats(
+        desc_q[wb_ptr_q].ddm, ctx_i[desc_q[wb_ptr_q].slot].prof.l_log2, wb_compress
+    )),
     .job_slot_i(desc_q[wb_ptr_q].slot),
     .job_compress_i(wb_compress),
     .released_o(wb_released),
@@ -614,13 +615,16 @@ module sgr_doppler
   `SGR_COVER(fill_waits_for_pair,
              frame_active_q && buf_state_q[fill_ptr_q] == BUF_FREE && !fill_room)
   `SGR_ASSERT(pair_inside_frame, fill_pair_q |-> frame_active_q)
-  `SGR_ASSERT(compressed_tdm_n_even,
-              frame_active_q && frame_compress && !frame_ddm |-> ctx_i[frame_slot_q].prof.n_log2 != '0)
-  `SGR_ASSERT(pair_not_split, fill_fire && fill_last && frame_compress && !frame_ddm |-> fill_pair_q)
-  `SGR_ASSERT(ddm_whole_runs,
-              frame_active_q && frame_ddm |-> next_range_q[$clog2(DDM_RUN_PLANES)-1:0] == '0 &&
-              32'(ctx_i[frame_slot_q].prof.n_log2) >= $clog2(DDM_RUN_PLANES))
-  `SGR_ASSERT(run_planes_in_compute, cmp_plane_q != '0 |-> cmp_ddm && buf_state_q[cmp_ptr_q] == BUF_COMPUTE)
+  `SGR_ASSERT(
+      compressed_tdm_n_even,
+      frame_active_q && frame_compress && !frame_ddm |-> ctx_i[frame_slot_q].prof.n_log2 != '0)
+  `SGR_ASSERT(pair_not_split,
+              fill_fire && fill_last && frame_compress && !frame_ddm |-> fill_pair_q)
+  `SGR_ASSERT(ddm_whole_runs, frame_active_q && frame_ddm |-> next_range_q[$clog2(DDM_RUN_PLANES)
+                              -1:0] == '0 && 32'(ctx_i[frame_slot_q].prof.n_log2) >= $clog2
+                              (DDM_RUN_PLANES))
+  `SGR_ASSERT(run_planes_in_compute,
+              cmp_plane_q != '0 |-> cmp_ddm && buf_state_q[cmp_ptr_q] == BUF_COMPUTE)
   `SGR_COVER(ddm_run_in_compute, cmp_fire && cmp_ddm && cmp_final)
   `SGR_ASSERT(pair_buffer_free, fill_pair_q |-> buf_state_q[fill_ptr_q] == BUF_FREE)
   `SGR_COVER(compute_waits_for_half, buf_state_q[cmp_ptr_q] == BUF_READY && !half_free[half_ptr_q])

@@ -84,7 +84,7 @@ module sgr_doppler_compute
     logic                half;
     logic                ddm;
     logic                run_end;  // last plane of the buffer
-    logic [LINEAR_W-1:0] base;  // first group of the plane
+    logic [LINEAR_W-1:0] base;     // first group of the plane
   } plane_t;
 
   typedef struct packed {
@@ -106,41 +106,41 @@ module sgr_doppler_compute
   endfunction
 
   // INPUT SIDE
-  logic                            in_active_q;
-  logic [               BUF_W-1:0] in_buf_q;
-  logic [             NLOG2_W-1:0] l_log2_q;
-  logic [                     7:0] scale_q;
-  logic                            dwin_bank_q;
-  logic                            tdm_en_q;
-  logic [                    15:0] tdm_step_q;
-  logic                            ddm_q;
-  logic [                     2:0] bands_q;
-  logic [            LINEAR_W-1:0] base_q;
-  logic [            LINEAR_W-1:0] job_base;
-  place_t                          group_place_q;  // first read of the group
-  place_t                          plane_place_q;  // first read of the next plane
-  logic [             WORD_AW-1:0] ddm_word_q;
-  logic [             GROUP_W-1:0] group_last;
-  logic                            queue_full;
-  logic [              LOOP_W-1:0] loop_q;
-  logic [             GROUP_W-1:0] group_q;
-  logic [              BANK_W-1:0] bank_q;
-  logic [               COL_W-1:0] col_q;
-  logic [              LOOP_W-1:0] loop_last;
-  logic                            issue;
-  logic                            issue_last;
-  logic                            plane_push_ready;
-  logic [$clog2(FEED_DEPTH+1)-1:0] feed_count;
-  logic                            read_q;  // word and coefficient on the read ports
-  logic                            fetch_q;  // code word in the plane buffer decoder
-  logic                            read_last_q;
-  logic [               BUF_W-1:0] read_buf_q;
+  logic                              in_active_q;
+  logic   [               BUF_W-1:0] in_buf_q;
+  logic   [             NLOG2_W-1:0] l_log2_q;
+  logic   [                     7:0] scale_q;
+  logic                              dwin_bank_q;
+  logic                              tdm_en_q;
+  logic   [                    15:0] tdm_step_q;
+  logic                              ddm_q;
+  logic   [                     2:0] bands_q;
+  logic   [            LINEAR_W-1:0] base_q;
+  logic   [            LINEAR_W-1:0] job_base;
+  place_t                            group_place_q;  // first read of the group
+  place_t                            plane_place_q;  // first read of the next plane
+  logic   [             WORD_AW-1:0] ddm_word_q;
+  logic   [             GROUP_W-1:0] group_last;
+  logic                              queue_full;
+  logic   [              LOOP_W-1:0] loop_q;
+  logic   [             GROUP_W-1:0] group_q;
+  logic   [              BANK_W-1:0] bank_q;
+  logic   [               COL_W-1:0] col_q;
+  logic   [              LOOP_W-1:0] loop_last;
+  logic                              issue;
+  logic                              issue_last;
+  logic                              plane_push_ready;
+  logic   [$clog2(FEED_DEPTH+1)-1:0] feed_count;
+  logic                              read_q;  // word and coefficient on the read ports
+  logic                              fetch_q;  // code word in the plane buffer decoder
+  logic                              read_last_q;
+  logic   [               BUF_W-1:0] read_buf_q;
 
-  assign loop_last   = LOOP_W'((1 << l_log2_q) - 1);
+  assign loop_last = LOOP_W'((1 << l_log2_q) - 1);
   assign job_base    = (job_ddm_i && job_plane_i != '0) ?
       base_q + (LINEAR_W'(DDM_GROUPS) << job_l_log2_i) : '0;
-  assign group_last  = ddm_q ? GROUP_W'(DDM_GROUPS - 1) : GROUP_W'(GROUPS - 1);
-  assign issue_last  = (loop_q == loop_last) && (group_q == group_last);
+  assign group_last = ddm_q ? GROUP_W'(DDM_GROUPS - 1) : GROUP_W'(GROUPS - 1);
+  assign issue_last = (loop_q == loop_last) && (group_q == group_last);
   assign job_ready_o = !in_active_q && plane_push_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,7 +214,7 @@ module sgr_doppler_compute
       plane_place_q <= '0;
       ddm_word_q    <= '0;
     end else if (job_valid_i && job_ready_o) begin
-      base_q  <= job_base;
+      base_q <= job_base;
       if (job_ddm_i && job_plane_i != '0) begin
         group_place_q <= plane_place_q;
         ddm_word_q    <= plane_place_q.word;
@@ -458,10 +458,10 @@ module sgr_doppler_compute
   logic               out_fire;
   logic               out_plane_last;
 
-  assign out_fire       = lane_out_valid[0];
+  assign out_fire = lane_out_valid[0];
   assign out_plane_last = out_fire && lane_out_last[0] &&
       (out_group_q == (plane.ddm ? GROUP_W'(DDM_GROUPS - 1) : GROUP_W'(GROUPS - 1)));
-  assign plane_pop      = out_plane_last;
+  assign plane_pop = out_plane_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -590,8 +590,9 @@ module sgr_doppler_compute
   assign sixth = WORD_AW'(sixth_q >> RECIP_SHIFT);
 
   always_ff @(posedge clk_i) begin
-    linear_q <= res_plane_q.base + (LINEAR_W'(fold_row) << $clog2(DDM_GROUPS)) +
-        LINEAR_W'(res_group_q);
+    linear_q <= res_plane_q.base + (LINEAR_W'(fold_row) << $clog2(
+        DDM_GROUPS
+    )) + LINEAR_W'(res_group_q);
     linear_sixth_q <= linear_q;
     sixth_q <= PRODUCT_W'(linear_q) * PRODUCT_W'(RECIP_SIXTH);
     ddm_place_q.word <= sixth;
@@ -658,7 +659,7 @@ module sgr_doppler_compute
   side_t tdm_side;
 
   assign tdm_valid = side_valid_q[TDM_STAGES];
-  assign tdm_side = side_q[TDM_STAGES];
+  assign tdm_side  = side_q[TDM_STAGES];
 
   // RESULT WRITE QUEUE
   // In a DDM run the results go back in fold order over every bank, so they
@@ -672,11 +673,11 @@ module sgr_doppler_compute
   localparam int unsigned QUEUE_HOLD = QUEUE_DEPTH - 2;  // fill level that stops reads
 
   typedef struct packed {
-    logic [BUF_W-1:0]        buf_idx;
-    logic [BANK_W-1:0]       bank;
-    logic [WORD_AW-1:0]      addr;
-    logic                    done;  // last result of the buffer
-    cplx_t [LANES-1:0]       data;
+    logic [BUF_W-1:0]   buf_idx;
+    logic [BANK_W-1:0]  bank;
+    logic [WORD_AW-1:0] addr;
+    logic               done;     // last result of the buffer
+    cplx_t [LANES-1:0]  data;
   } result_t;
 
   result_t [QUEUE_DEPTH-1:0] queue_q;
@@ -708,7 +709,7 @@ module sgr_doppler_compute
       if (tdm_valid) begin
         tail_q <= tail_q + 1'b1;
       end
-      head_q  <= head_q + QUEUE_PTR_W'(pop_first) + QUEUE_PTR_W'(pop_second);
+      head_q <= head_q + QUEUE_PTR_W'(pop_first) + QUEUE_PTR_W'(pop_second);
       count_q <= count_q + (QUEUE_PTR_W + 1)'(tdm_valid) - (QUEUE_PTR_W + 1)'(pop_first) -
           (QUEUE_PTR_W + 1)'(pop_second);
     end
@@ -776,13 +777,11 @@ module sgr_doppler_compute
               wr2_en_o |-> wr_en_o && (wr_buf_o != wr2_buf_o || wr_bank_o != wr2_bank_o))
   `SGR_ASSERT(result_queue_never_full, tdm_valid |-> 32'(count_q) < QUEUE_DEPTH)
   `SGR_ASSERT(one_buffer_done, !(pop_first && first.done && pop_second && second.done))
-  `SGR_ASSERT(tdm_result_never_waits,
-              count_q != '0 && !ddm_q |-> pop_first)
+  `SGR_ASSERT(tdm_result_never_waits, count_q != '0 && !ddm_q |-> pop_first)
   `SGR_ASSERT_INIT(ddm_groups_fit, DDM_GROUPS >= 1 && DDM_STEP != 0 && LINEAR_W < RECIP_SHIFT)
-  `SGR_ASSERT(ddm_sixth_exact,
-              side_valid_q[DDM_STAGE-1] && side_q[DDM_STAGE-1].plane.ddm |->
-              32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS <= 32'(linear_sixth_q) &&
-              32'(linear_sixth_q) < 32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS + NUM_BANKS)
+  `SGR_ASSERT(
+      ddm_sixth_exact,
+      side_valid_q[DDM_STAGE-1] && side_q[DDM_STAGE-1].plane.ddm |-> 32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS <= 32'(linear_sixth_q) && 32'(linear_sixth_q) < 32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS + NUM_BANKS)
   `SGR_ASSERT(ddm_read_in_buffer,
               rd_en_o && ddm_q |-> 32'(ddm_word_q) * NUM_BANKS + 32'(bank_q) < LOOPS_MAX * GROUPS)
   `SGR_COVER(ddm_result_waits, ddm_q && count_q != '0 && first_meets_read)

@@ -101,9 +101,9 @@ module sgr_doppler_planes
   // An armed injection goes into one code word, the compute word ahead of the
   // fill words, and is spent until armed drops, so a slow disarm does not hit
   // a second write.
-  logic                  spent_q;
-  logic                  inject_on;
-  code_t                 flip;
+  logic                    spent_q;
+  logic                    inject_on;
+  code_t                   flip;
   logic  [BLOCK_WORDS+1:0] writes;  // fill words, the compute word, the second compute word
   logic  [BLOCK_WORDS+1:0] target;
   code_t [BLOCK_WORDS+1:0] coded;
@@ -386,13 +386,11 @@ module sgr_doppler_planes
   `SGR_ASSERT(fill_not_computed, fill_wr_en_i && cmp_rd_en_i |-> fill_wr_buf_i != cmp_rd_buf_i)
   `SGR_ASSERT(fill_not_written_back, fill_wr_en_i && wb_rd_en_i |-> fill_wr_buf_i != wb_rd_buf_i)
   `SGR_ASSERT(compute_not_written_back, cmp_wr_en_i && wb_rd_en_i |-> cmp_wr_buf_i != wb_rd_buf_i)
-  `SGR_ASSERT(second_not_written_back,
-              cmp_wr2_en_i && wb_rd_en_i |-> cmp_wr2_buf_i != wb_rd_buf_i)
+  `SGR_ASSERT(second_not_written_back, cmp_wr2_en_i && wb_rd_en_i |-> cmp_wr2_buf_i != wb_rd_buf_i)
   `SGR_ASSERT(second_not_filled, cmp_wr2_en_i && fill_wr_en_i |-> cmp_wr2_buf_i != fill_wr_buf_i)
   `SGR_ASSERT(
       second_bank_differs,
-      cmp_wr2_en_i |-> !(cmp_wr_en_i && cmp_wr_buf_i == cmp_wr2_buf_i && cmp_wr_bank_i == cmp_wr2_bank_i) &&
-      !(cmp_rd_en_i && cmp_rd_buf_i == cmp_wr2_buf_i && cmp_rd_bank_i == cmp_wr2_bank_i))
+      cmp_wr2_en_i |-> !(cmp_wr_en_i && cmp_wr_buf_i == cmp_wr2_buf_i && cmp_wr_bank_i == cmp_wr2_bank_i) && !(cmp_rd_en_i && cmp_rd_buf_i == cmp_wr2_buf_i && cmp_rd_bank_i == cmp_wr2_bank_i))
   `SGR_ASSERT(second_bank_legal, cmp_wr2_en_i |-> 32'(cmp_wr2_bank_i) < NUM_BANKS)
   `SGR_ASSERT(
       compute_banks_differ,

@@ -175,12 +175,12 @@ module sgr_doppler_power
   end
 
   // ACCUMULATE: CHANNEL SUM
-  logic                         sum_valid_q;
-  logic [ ACC_W-1:0]            sum_q;
-  logic [LOOP_W-1:0]            sum_bin_q;
-  logic                         sum_first_q;
-  logic                         sum_last_q;
-  logic                         sum_half_q;
+  logic              sum_valid_q;
+  logic [ ACC_W-1:0] sum_q;
+  logic [LOOP_W-1:0] sum_bin_q;
+  logic              sum_first_q;
+  logic              sum_last_q;
+  logic              sum_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,18 +204,18 @@ module sgr_doppler_power
   // The lanes give bins in bit-reversed order, so the M bands of fold cell j
   // arrive back to back, band 0 first and band M - 1 last. They are summed
   // here and meet the accumulator once. A TDM row has one band.
-  mimo_e                        sum_mimo;
-  logic     [    NLOG2_W-1:0]   sum_l_log2;
-  logic     [            2:0]   sum_bands;
-  logic     [    NLOG2_W-1:0]   sum_row_log2;
-  logic     [     LOOP_W-1:0]   sum_band;
-  logic     [     LOOP_W-1:0]   sum_cell;
-  logic                         band_first;
-  logic                         band_last;
-  logic     [      ACC_W-1:0]   fold_sum;
-  logic     [      ACC_W-1:0]   fold_q;
-  logic     [1:0][ACC_W-1:0]    acc_rd_data;
-  logic     [      ACC_W-1:0]   acc_new;
+  mimo_e                          sum_mimo;
+  logic  [NLOG2_W-1:0]            sum_l_log2;
+  logic  [        2:0]            sum_bands;
+  logic  [NLOG2_W-1:0]            sum_row_log2;
+  logic  [ LOOP_W-1:0]            sum_band;
+  logic  [ LOOP_W-1:0]            sum_cell;
+  logic                           band_first;
+  logic                           band_last;
+  logic  [  ACC_W-1:0]            fold_sum;
+  logic  [  ACC_W-1:0]            fold_q;
+  logic  [        1:0][ACC_W-1:0] acc_rd_data;
+  logic  [  ACC_W-1:0]            acc_new;
 
   assign sum_mimo = ctx_i[half_desc_q[sum_half_q].slot].prof.mimo;
   assign sum_l_log2 = ctx_i[half_desc_q[sum_half_q].slot].prof.l_log2;
@@ -278,11 +278,13 @@ module sgr_doppler_power
   logic [                   LOOP_W:0] drain_loops;
   logic [                NLOG2_W-1:0] drain_l_log2;
   logic [                        4:0] drain_shift;
-  logic [                BURST_DELAY-1:0] burst_delay_q;
+  logic [            BURST_DELAY-1:0] burst_delay_q;
 
-  assign drain_l_log2 = row_log2(ctx_i[half_desc_q[drain_half_q].slot].prof.mimo,
-                                 ctx_i[half_desc_q[drain_half_q].slot].prof.l_log2,
-                                 ctx_i[half_desc_q[drain_half_q].slot].prof.ddm_bands);
+  assign drain_l_log2 = row_log2(
+      ctx_i[half_desc_q[drain_half_q].slot].prof.mimo,
+      ctx_i[half_desc_q[drain_half_q].slot].prof.l_log2,
+      ctx_i[half_desc_q[drain_half_q].slot].prof.ddm_bands
+  );
   assign drain_shift = ctx_i[half_desc_q[drain_half_q].slot].prof.power_shift;
   assign drain_loops = (LOOP_W + 1)'(1) << drain_l_log2;
   assign drain_last_idx = LOOP_W'(drain_loops - 1'b1);
@@ -292,7 +294,9 @@ module sgr_doppler_power
   assign half_start = !drain_active_q && (half_state_q[drain_half_q] == HALF_FULL) &&
       (32'(ring_count) + 32'(drain_loops) <= RING_DEPTH) && row_in_ready &&
       (32'(beat_count) + 32'(drain_loops) / CELLS_PER_BEAT <= ROW_BEATS_MAX) &&
-      (32'(burst_count) + 32'($countones(burst_delay_q)) + 2 <= BURST_QUEUE);
+      (32'(burst_count) + 32'($countones(
+      burst_delay_q
+  )) + 2 <= BURST_QUEUE);
   assign drain_read = drain_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -548,10 +552,13 @@ module sgr_doppler_power
     .count_o    (ring_count)
   );
 
-  assign out_l_log2  = row_log2(ctx_i[row_out.slot].prof.mimo, ctx_i[row_out.slot].prof.l_log2,
-                                ctx_i[row_out.slot].prof.ddm_bands);
+  assign out_l_log2 = row_log2(
+      ctx_i[row_out.slot].prof.mimo,
+      ctx_i[row_out.slot].prof.l_log2,
+      ctx_i[row_out.slot].prof.ddm_bands
+  );
   assign pow_valid_o = cell_valid && row_valid;
-  assign pow_fire    = pow_valid_o && pow_ready_i;
+  assign pow_fire = pow_valid_o && pow_ready_i;
 
   always_comb begin
     pow_o          = '0;
@@ -578,8 +585,8 @@ module sgr_doppler_power
       row_waits_for_ring,
       half_state_q[drain_half_q] == HALF_FULL && !drain_active_q && 32'(ring_count) + 32'(drain_loops) > RING_DEPTH)
   `SGR_ASSERT(last_result_ends_fold, sum_valid_q && sum_last_q |-> band_last)
-  `SGR_COVER(fold_of_sixteen_bands, sum_valid_q && band_last && !band_first &&
-             sum_mimo == MIMO_DDM && sum_bands == 3'd4)
+  `SGR_COVER(fold_of_sixteen_bands,
+             sum_valid_q && band_last && !band_first && sum_mimo == MIMO_DDM && sum_bands == 3'd4)
   `SGR_ASSERT(start_on_free_half, start_i |-> half_state_q[start_half_i] == HALF_FREE)
   `SGR_ASSERT(ring_never_full, shift_valid_q |-> ring_in_ready)
   `SGR_ASSERT(beats_never_full, beat_push |-> beat_in_ready)

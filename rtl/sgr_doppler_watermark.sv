@@ -108,8 +108,9 @@ module sgr_doppler_watermark
 
     `SGR_ASSERT(no_start_while_behind, start |-> !behind[s])
     `SGR_ASSERT(ddm_run_complete,
-                ddm[s] && done_plane_i && done_slot_i == 1'(s) |->
-                planes_done_q[s][$clog2(DDM_RUN_PLANES)-1:0] == '0)
+                ddm[s] && done_plane_i && done_slot_i == 1'(s) |-> planes_done_q[s][$clog2(
+                    DDM_RUN_PLANES
+                )-1:0] == '0)
   end
 
   // PUBLISH
@@ -146,9 +147,8 @@ module sgr_doppler_watermark
   `SGR_ASSERT(watermark_monotonic, publish |-> level[publish_slot] > published_q[publish_slot])
   `SGR_ASSERT(watermark_not_above_n, publish |-> level[publish_slot] <= planes_total[publish_slot])
   `SGR_ASSERT(one_slot_behind, $onehot0(behind))
-  `SGR_ASSERT(ddm_moves_by_run,
-              publish && ddm[publish_slot] |->
-              level[publish_slot][$clog2(DDM_RUN_PLANES)-1:0] == '0)
+  `SGR_ASSERT(ddm_moves_by_run, publish && ddm[publish_slot] |-> level[publish_slot][$clog2
+                                (DDM_RUN_PLANES)-1:0] == '0)
   `SGR_ASSERT(done_in_frame,
               done_plane_i |-> planes_done_q[done_slot_i] < planes_total[done_slot_i])
   `SGR_ASSERT(row_in_frame, done_row_i |-> rows_done_q[done_slot_i] < planes_total[done_slot_i])
