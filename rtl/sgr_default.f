@@ -32,6 +32,7 @@ rtl/sgr_tile_buffer.sv
 rtl/sgr_cube_writer_frames.sv
 rtl/sgr_cube_writer.sv
 rtl/sgr_mem_port.sv
+rtl/sgr_doppler_results.sv
 rtl/sgr_doppler_compute.sv
 rtl/sgr_doppler_fill.sv
 rtl/sgr_doppler_planes.sv

@@ -661,91 +661,47 @@ module sgr_doppler_compute
   assign tdm_valid = side_valid_q[TDM_STAGES];
   assign tdm_side  = side_q[TDM_STAGES];
 
-  // RESULT WRITE QUEUE
-  // In a DDM run the results go back in fold order over every bank, so they
-  // meet the reads. They wait here and leave up to two a cycle, through the
-  // two write ports, into banks that the read of the cycle does not use.
-  // Reads stop while the queue is nearly full, and then at least one result
-  // leaves every cycle, so it never overflows. A TDM plane never meets a
-  // read, and its results leave one a cycle.
-  localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned QUEUE_HOLD = QUEUE_DEPTH - 2;  // fill level that stops reads
+  // RESULT WRITES
+  logic results_empty;
 
-  typedef struct packed {
-    logic [BUF_W-1:0]   buf_idx;
-    logic [BANK_W-1:0]  bank;
-    logic [WORD_AW-1:0] addr;
-    logic               done;     // last result of the buffer
-    cplx_t [LANES-1:0]  data;
-  } result_t;
-
-  result_t [QUEUE_DEPTH-1:0] queue_q;
-  logic    [QUEUE_PTR_W-1:0] head_q;
-  logic    [QUEUE_PTR_W-1:0] tail_q;
-  logic    [  QUEUE_PTR_W:0] count_q;
-  result_t                   first;
-  result_t                   second;
-  logic                      first_meets_read;
-  logic                      second_meets_read;
-  logic                      pop_first;
-  logic                      pop_second;
-
-  assign queue_full = (count_q >= (QUEUE_PTR_W + 1)'(QUEUE_HOLD));
-  assign first = queue_q[head_q];
-  assign second = queue_q[head_q+1'b1];
-  assign first_meets_read = issue && (first.buf_idx == in_buf_q) && (first.bank == bank_q);
-  assign second_meets_read = issue && (second.buf_idx == in_buf_q) && (second.bank == bank_q);
-  assign pop_first = (count_q != '0) && !first_meets_read;
-  assign pop_second = pop_first && (count_q >= (QUEUE_PTR_W + 1)'(2)) && !second_meets_read &&
-      !((second.buf_idx == first.buf_idx) && (second.bank == first.bank));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else begin
-      if (tdm_valid) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      head_q <= head_q + QUEUE_PTR_W'(pop_first) + QUEUE_PTR_W'(pop_second);
-      count_q <= count_q + (QUEUE_PTR_W + 1)'(tdm_valid) - (QUEUE_PTR_W + 1)'(pop_first) -
-          (QUEUE_PTR_W + 1)'(pop_second);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tdm_valid) begin
-      queue_q[tail_q].buf_idx <= tdm_side.plane.buf_idx;
-      queue_q[tail_q].bank    <= tdm_side.bank;
-      queue_q[tail_q].addr    <= tdm_side.addr;
-      queue_q[tail_q].done    <= tdm_side.last && tdm_side.plane.run_end;
-      queue_q[tail_q].data    <= product;
-    end
-  end
-
-  // IN-PLACE WRITES
-  assign wr_en_o = pop_first;
-  assign wr_buf_o = first.buf_idx;
-  assign wr_bank_o = first.bank;
-  assign wr_addr_o = first.addr;
-  assign wr_data_o = first.data;
-  assign wr2_en_o = pop_second;
-  assign wr2_buf_o = second.buf_idx;
-  assign wr2_bank_o = second.bank;
-  assign wr2_addr_o = second.addr;
-  assign wr2_data_o = second.data;
+  sgr_doppler_results #(
+    .NUM_BUFS(NUM_BUFS),
+    .WORD_AW (WORD_AW)
+  ) u_results (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .in_valid_i(tdm_valid),
+    .in_buf_i  (tdm_side.plane.buf_idx),
+    .in_bank_i (tdm_side.bank),
+    .in_addr_i (tdm_side.addr),
+    .in_done_i (tdm_side.last && tdm_side.plane.run_end),
+    .in_data_i (product),
+    .rd_en_i   (issue),
+    .rd_buf_i  (in_buf_q),
+    .rd_bank_i (bank_q),
+    .full_o    (queue_full),
+    .empty_o   (results_empty),
+    .wr_en_o   (wr_en_o),
+    .wr_buf_o  (wr_buf_o),
+    .wr_bank_o (wr_bank_o),
+    .wr_addr_o (wr_addr_o),
+    .wr_data_o (wr_data_o),
+    .wr2_en_o  (wr2_en_o),
+    .wr2_buf_o (wr2_buf_o),
+    .wr2_bank_o(wr2_bank_o),
+    .wr2_addr_o(wr2_addr_o),
+    .wr2_data_o(wr2_data_o),
+    .done_o    (done_o),
+    .done_buf_o(done_buf_o)
+  );
 
   assign res_valid_o = tdm_valid;
-  assign res_data_o = product;
-  assign res_bin_o = tdm_side.bin;
+  assign res_data_o  = product;
+  assign res_bin_o   = tdm_side.bin;
   assign res_first_o = (tdm_side.group == '0);
-  assign res_last_o = tdm_side.last;
-  assign res_half_o = tdm_side.plane.half;
+  assign res_last_o  = tdm_side.last;
+  assign res_half_o  = tdm_side.plane.half;
 
-  assign done_o = (pop_first && first.done) || (pop_second && second.done);
-  assign done_buf_o = (pop_second && second.done) ? second.buf_idx : first.buf_idx;
 
   // OVERFLOW EVENTS
   // Window, lane and correction clips can come from different planes in one
@@ -757,7 +713,7 @@ module sgr_doppler_compute
   end
 
   assign idle_o = !in_active_q && !read_q && !fetch_q && !word_valid_q && !mul_valid_q && (feed_count == '0) &&
-      !plane_valid && !res_valid_q && (side_valid_q == '0) && (count_q == '0);
+      !plane_valid && !res_valid_q && (side_valid_q == '0) && results_empty;
 
   // CHECKS
   `SGR_ASSERT_INIT(groups_banked, GROUPS == NUM_BANKS * COLS && COLS == (1 << COL_W))
@@ -771,21 +727,13 @@ module sgr_doppler_compute
   `SGR_ASSERT(job_handshake_held, job_valid_i && !job_ready_o |=> job_valid_i)
   `SGR_ASSERT(read_never_meets_write,
               rd_en_o && wr_en_o && rd_buf_o == wr_buf_o |-> rd_bank_o != wr_bank_o)
-  `SGR_ASSERT(read_never_meets_second_write,
-              rd_en_o && wr2_en_o && rd_buf_o == wr2_buf_o |-> rd_bank_o != wr2_bank_o)
-  `SGR_ASSERT(writes_in_two_banks,
-              wr2_en_o |-> wr_en_o && (wr_buf_o != wr2_buf_o || wr_bank_o != wr2_bank_o))
-  `SGR_ASSERT(result_queue_never_full, tdm_valid |-> 32'(count_q) < QUEUE_DEPTH)
-  `SGR_ASSERT(one_buffer_done, !(pop_first && first.done && pop_second && second.done))
-  `SGR_ASSERT(tdm_result_never_waits, count_q != '0 && !ddm_q |-> pop_first)
+  `SGR_ASSERT(tdm_result_never_waits, !results_empty && !ddm_q |-> wr_en_o)
   `SGR_ASSERT_INIT(ddm_groups_fit, DDM_GROUPS >= 1 && DDM_STEP != 0 && LINEAR_W < RECIP_SHIFT)
   `SGR_ASSERT(
       ddm_sixth_exact,
       side_valid_q[DDM_STAGE-1] && side_q[DDM_STAGE-1].plane.ddm |-> 32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS <= 32'(linear_sixth_q) && 32'(linear_sixth_q) < 32'(sixth_q >> RECIP_SHIFT) * NUM_BANKS + NUM_BANKS)
   `SGR_ASSERT(ddm_read_in_buffer,
               rd_en_o && ddm_q |-> 32'(ddm_word_q) * NUM_BANKS + 32'(bank_q) < LOOPS_MAX * GROUPS)
-  `SGR_COVER(ddm_result_waits, ddm_q && count_q != '0 && first_meets_read)
-  `SGR_COVER(ddm_two_results, ddm_q && pop_second)
   `SGR_COVER(ddm_reads_held, in_active_q && ddm_q && queue_full)
 
 endmodule
