@@ -24,47 +24,122 @@ module sgr_ctrl_check
   localparam logic [END_W-1:0] SPACE_END = END_W'(1) << AXI_ADDR_W;
 
   // PROFILE RULES
-  // Only the size and CFAR window fields take part in the check.
+  // An empty-band mask of M bits that equals one of its nonzero rotations
+  // leaves the band offset ambiguous.
+  function automatic logic rotation_free(logic [DDM_BANDS_MAX-1:0] empty, logic [2:0] bands_log2);
+    logic [4:2] free;
+    for (int m_log2 = 2; m_log2 <= 4; m_log2++) begin
+      free[m_log2] = 1'b1;
+      for (int q = 1; q < (1 << m_log2); q++) begin
+        logic same;
+        same = 1'b1;
+        for (int b = 0; b < (1 << m_log2); b++) begin
+          same = same && (empty[(b+q)%(1<<m_log2)] == empty[b]);
+        end
+        free[m_log2] = free[m_log2] && !same;
+      end
+    end
+    unique case (bands_log2)
+      3'd2:    return free[2];
+      3'd3:    return free[3];
+      3'd4:    return free[4];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // DDM band plan
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ddm_legal(profile_t prof);
+    logic [DDM_BANDS_MAX-1:0][NUM_TX-1:0] users;
+    logic [DDM_BANDS_MAX-1:0]             used;
+    logic [DDM_BANDS_MAX-1:0]             below_m;
+    logic [DDM_BANDS_MAX-1:0]             empty;
+    logic                                 bands_ok;
+    logic                                 fold_ok;
+    logic                                 distinct;
+    logic                                 asymmetric;
+
+    for (int b = 0; b < DDM_BANDS_MAX; b++) begin
+      for (int k = 0; k < NUM_TX; k++) begin
+        users[b][k] = prof.tx_enable[k] && (prof.tx_band[k] == DDM_BAND_W'(b));
+      end
+      used[b] = |users[b];
+    end
+
+    distinct = 1'b1;
+    for (int b = 0; b < DDM_BANDS_MAX; b++) begin
+      distinct = distinct && $onehot0(users[b]);
+    end
+
+    unique case (prof.ddm_bands)
+      3'd2:    below_m = DDM_BANDS_MAX'(16'h000F);
+      3'd3:    below_m = DDM_BANDS_MAX'(16'h00FF);
+      3'd4:    below_m = DDM_BANDS_MAX'(16'hFFFF);
+      default: below_m = '0;
+    endcase
+    empty = ddm_empty_bands(prof.ddm_bands, prof.tx_enable, prof.tx_band);
+    asymmetric = rotation_free(empty, prof.ddm_bands);
+
+    bands_ok = (prof.ddm_bands >= 3'd2) && (prof.ddm_bands <= 3'd4);
+    fold_ok = 5'(prof.l_log2) >= 5'(prof.ddm_bands) + 5'd3;
+    return bands_ok && fold_ok && distinct && ((used & ~below_m) == '0) && (empty != '0)
+        && asymmetric;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Only the size, CFAR window and DDM fields take part in the check.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic profile_legal(profile_t prof);
+    logic        ddm;
     logic [16:0] range_size;
     logic [16:0] loops;
+    logic [16:0] doppler_cells;
     logic [ 7:0] doppler_window;
     logic [ 7:0] range_window;
     logic        sizes_ok;
     logic        doppler_ok;
     logic        range_ok;
     logic        order_ok;
+    logic        band_plan_ok;
 
+    ddm = prof.mimo == MIMO_DDM;
     range_size = 17'd1 << prof.n_log2;
     loops = 17'd1 << prof.l_log2;
+    doppler_cells = ddm ? loops >> prof.ddm_bands : loops;
     doppler_window = 8'd2 * (8'(prof.cfar_gd) + 8'(prof.cfar_td)) + 8'd1;
     range_window = 8'd2 * (8'(prof.cfar_gr) + 8'(prof.cfar_tr)) + 8'd1;
 
     sizes_ok = (prof.n_log2 >= 4'd7) && (prof.n_log2 <= 4'(RANGE_MAX_LOG2))
             && (prof.l_log2 >= 4'd5) && (prof.l_log2 <= 4'd8);
     doppler_ok = (prof.cfar_td >= 5'd1) && (prof.cfar_td <= 5'd16) && (prof.cfar_gd <= 3'd4)
-              && (17'(doppler_window) <= loops);
+              && (17'(doppler_window) <= doppler_cells);
     range_ok = (prof.cfar_gr <= 3'd4) && (prof.cfar_tr <= 5'd16)
             && (17'(range_window) <= range_size);
     // Ordered-statistic rank within the training cells of both sides
     order_ok = !prof.cfar_range_en || ((prof.cfar_tr >= 5'd1) && (prof.cfar_os_k >= 6'd1)
                                        && (7'(prof.cfar_os_k) <= 7'd2 * 7'(prof.cfar_tr)));
-    return sizes_ok && doppler_ok && range_ok && order_ok && (prof.cfar_mode != 2'd3);
+    band_plan_ok = ddm_legal(prof);
+    return sizes_ok && doppler_ok && range_ok && order_ok && (prof.cfar_mode != 2'd3)
+        && (!ddm || band_plan_ok);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Cube and power spans in bytes for a profile
+  // Cube and power spans in bytes for a profile. A DDM cube holds L chirps
+  // of NUM_RX samples per bin, and its power map F = L / M cells per bin.
   function automatic logic profile_fits(logic [NLOG2_W-1:0] n_log2, logic [NLOG2_W-1:0] l_log2,
-                                        logic compress, logic [31:0] cube_size,
-                                        logic [31:0] power_size);
+                                        logic compress, logic ddm, logic [2:0] bands_log2,
+                                        logic [31:0] cube_size, logic [31:0] power_size);
     logic [       4:0] size_log2;
+    logic [       4:0] power_log2;
+    logic [SPAN_W-1:0] row_bytes;
     logic [SPAN_W-1:0] cube_span;
     logic [SPAN_W-1:0] power_span;
 
     size_log2  = 5'(n_log2) + 5'(l_log2);
-    cube_span  = (compress ? SPAN_W'(NUM_VCH * 2) : SPAN_W'(NUM_VCH * 4)) << size_log2;
-    power_span = SPAN_W'(4) << size_log2;
+    power_log2 = ddm ? size_log2 - 5'(bands_log2) : size_log2;
+    row_bytes  = ddm ? SPAN_W'(NUM_RX * 4) : SPAN_W'(NUM_VCH * 4);
+    cube_span  = (row_bytes >> compress) << size_log2;
+    power_span = SPAN_W'(4) << power_log2;
     return (cube_span <= SPAN_W'(cube_size)) && (power_span <= SPAN_W'(power_size));
   endfunction
 
@@ -84,6 +159,8 @@ module sgr_ctrl_check
           profile_next_i.n_log2,
           profile_next_i.l_log2,
           profile_next_i.compress,
+          profile_next_i.mimo == MIMO_DDM,
+          profile_next_i.ddm_bands,
           cube_size_i,
           power_size_i
       );

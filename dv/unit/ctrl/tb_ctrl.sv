@@ -654,6 +654,7 @@ module tb_ctrl;
   `include "ctrl_status_tests.svh"
   `include "ctrl_race_tests.svh"
   `include "ctrl_compress_tests.svh"
+  `include "ctrl_ddm_tests.svh"
 
   // MAIN
   initial begin
@@ -677,6 +678,7 @@ module tb_ctrl;
       "ecc":         test_ecc();
       "counters":    test_counters();
       "compress":    test_compress();
+      "ddm":         test_ddm();
       default:       $fatal(1, "TEST FAILED unknown test %s", test);
     endcase
 
