@@ -123,6 +123,7 @@ module sgr_ingress
   logic [1:0][FRAME_W-1:0] rec_frame;
   logic [1:0][NLOG2_W-1:0] rec_n_log2;
   logic [1:0][CHIRP_W-1:0] rec_last_chirp;
+  logic [1:0] rec_ddm;
   logic [1:0][15:0] rec_timeout;
   logic rec_busy;
   logic [1:0] abort_now;
@@ -200,6 +201,7 @@ module sgr_ingress
     .rec_frame_o         (rec_frame),
     .rec_n_log2_o        (rec_n_log2),
     .rec_last_chirp_o    (rec_last_chirp),
+    .rec_ddm_o           (rec_ddm),
     .rec_timeout_o       (rec_timeout),
     .rec_busy_o          (rec_busy),
     .port_write_i        (port_write),
@@ -249,6 +251,7 @@ module sgr_ingress
       .rec_frame_i     (rec_frame),
       .rec_n_log2_i    (rec_n_log2),
       .rec_last_chirp_i(rec_last_chirp),
+      .rec_ddm_i       (rec_ddm),
       .rec_timeout_i   (rec_timeout),
       .abort_i         (abort_now),
       .bank_free_i     (bank_free[p]),

@@ -14,7 +14,7 @@ module sgr_ingress_frame
   input logic frame_grant_i,
   input logic frame_slot_i,
   input logic [FRAME_W-1:0] frame_num_i,
-  // Only the range size, loops and chirp timeout are used here
+  // Only the range size, loops, MIMO mode and chirp timeout are used here
   /* verilator lint_off UNUSEDSIGNAL */
   input profile_t frame_prof_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -26,6 +26,7 @@ module sgr_ingress_frame
   output logic [1:0][FRAME_W-1:0] rec_frame_o,
   output logic [1:0][NLOG2_W-1:0] rec_n_log2_o,
   output logic [1:0][CHIRP_W-1:0] rec_last_chirp_o,
+  output logic [1:0] rec_ddm_o,  // one chirp per loop, all in slot 0
   output logic [1:0][15:0] rec_timeout_o,
   output logic rec_busy_o,
   // PORT EVENTS
@@ -81,9 +82,14 @@ module sgr_ingress_frame
   logic [FRAME_W-1:0] grant_num_q;
   logic [NLOG2_W-1:0] grant_n_log2_q;
   logic [CHIRP_W-1:0] grant_last_chirp_q;
+  logic               grant_ddm_q;
   logic [       15:0] grant_timeout_q;
+  logic               grant_ddm;
 
-  // Chirps per frame are L * NUM_TX = 12 * L, so the last index is 8L + 4L - 1
+  // Chirps per frame are L * NUM_TX = 12 * L in TDM, so the last index is
+  // 8L + 4L - 1, and L in DDM.
+  assign grant_ddm = frame_prof_i.mimo == MIMO_DDM;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q <= 1'b0;
@@ -91,14 +97,17 @@ module sgr_ingress_frame
       grant_num_q <= '0;
       grant_n_log2_q <= '0;
       grant_last_chirp_q <= '0;
+      grant_ddm_q <= 1'b0;
       grant_timeout_q <= '0;
     end else if (request_active) begin
       grant_q <= frame_grant_i;
       grant_slot_q <= frame_slot_i;
       grant_num_q <= frame_num_i;
       grant_n_log2_q <= frame_prof_i.n_log2;
-      grant_last_chirp_q <= (CHIRP_W'(8) << frame_prof_i.l_log2) +
-          (CHIRP_W'(4) << frame_prof_i.l_log2) - CHIRP_W'(1);
+      grant_last_chirp_q <= grant_ddm ? (CHIRP_W'(1) << frame_prof_i.l_log2) - CHIRP_W'(1) :
+          (CHIRP_W'(8) << frame_prof_i.l_log2) + (CHIRP_W'(4) << frame_prof_i.l_log2) -
+          CHIRP_W'(1);
+      grant_ddm_q <= grant_ddm;
       grant_timeout_q <= frame_prof_i.chirp_timeout;
     end
   end
@@ -147,11 +156,13 @@ module sgr_ingress_frame
   logic [1:0][  FRAME_W-1:0] rec_frame_q;
   logic [1:0][  NLOG2_W-1:0] rec_n_log2_q;
   logic [1:0][  CHIRP_W-1:0] rec_last_chirp_q;
+  logic [1:0]                rec_ddm_q;
   logic [1:0][         15:0] rec_timeout_q;
   logic [1:0][NUM_PORTS-1:0] rec_done_q;
   logic [1:0][  FRAME_W-1:0] rec_frame;
   logic [1:0][  NLOG2_W-1:0] rec_n_log2;
   logic [1:0][  CHIRP_W-1:0] rec_last_chirp;
+  logic [1:0]                rec_ddm;
   logic [1:0][         15:0] rec_timeout;
   logic [1:0]                rec_live;
   logic                      grant_now;
@@ -164,6 +175,7 @@ module sgr_ingress_frame
         rec_frame[s] = grant_num_q;
         rec_n_log2[s] = grant_n_log2_q;
         rec_last_chirp[s] = grant_last_chirp_q;
+        rec_ddm[s] = grant_ddm_q;
         rec_timeout[s] = grant_timeout_q;
         rec_live[s] = 1'b1;
       end else begin
@@ -171,6 +183,7 @@ module sgr_ingress_frame
         rec_frame[s] = rec_frame_q[s];
         rec_n_log2[s] = rec_n_log2_q[s];
         rec_last_chirp[s] = rec_last_chirp_q[s];
+        rec_ddm[s] = rec_ddm_q[s];
         rec_timeout[s] = rec_timeout_q[s];
       end
     end
@@ -179,6 +192,7 @@ module sgr_ingress_frame
   assign rec_frame_o = rec_frame;
   assign rec_n_log2_o = rec_n_log2;
   assign rec_last_chirp_o = rec_last_chirp;
+  assign rec_ddm_o = rec_ddm;
   assign rec_timeout_o = rec_timeout;
   assign rec_busy_o = rec_valid_q != '0;
 
@@ -326,6 +340,7 @@ module sgr_ingress_frame
       rec_frame_q <= '0;
       rec_n_log2_q <= '0;
       rec_last_chirp_q <= '0;
+      rec_ddm_q <= '0;
       rec_timeout_q <= '0;
       rec_done_q <= '0;
     end else begin
@@ -333,6 +348,7 @@ module sgr_ingress_frame
         rec_frame_q[s] <= rec_frame[s];
         rec_n_log2_q[s] <= rec_n_log2[s];
         rec_last_chirp_q[s] <= rec_last_chirp[s];
+        rec_ddm_q[s] <= rec_ddm[s];
         rec_timeout_q[s] <= rec_timeout[s];
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (port_done_i[p] && port_done_slot_i[p] == 1'(s)) begin

@@ -20,6 +20,7 @@ module sgr_ingress_port
   input logic [1:0][FRAME_W-1:0] rec_frame_i,
   input logic [1:0][NLOG2_W-1:0] rec_n_log2_i,
   input logic [1:0][CHIRP_W-1:0] rec_last_chirp_i,
+  input logic [1:0] rec_ddm_i,  // one chirp per loop, all in slot 0
   input logic [1:0][15:0] rec_timeout_i,
   input logic [1:0] abort_i,  // slot aborted in this cycle
   // BANKS OF THIS PORT
@@ -82,6 +83,7 @@ module sgr_ingress_port
   logic [NLOG2_W-1:0] n_log2;
   logic [  RANGE_W:0] n_beats;
   logic [CHIRP_W-1:0] last_chirp;
+  logic               ddm;
   logic [       15:0] timeout;
   logic               killed;
   logic               timed_out;
@@ -93,6 +95,7 @@ module sgr_ingress_port
   assign n_log2 = rec_n_log2_i[slot_q];
   assign n_beats = (RANGE_W + 1)'(1) << n_log2;
   assign last_chirp = rec_last_chirp_i[slot_q];
+  assign ddm = rec_ddm_i[slot_q];
   assign timeout = rec_timeout_i[slot_q];
   assign timed_out = !beat_valid_i && timeout != '0 && idle_q == timeout;
 
@@ -157,7 +160,7 @@ module sgr_ingress_port
       open_d = 1'b0;
       last_half_d = open_half_q;
       chirp_d = chirp_q + 1'b1;
-      if (tx_q == TX_W'(NUM_TX - 1)) begin
+      if (ddm || tx_q == TX_W'(NUM_TX - 1)) begin
         tx_d   = '0;
         loop_d = loop_q + 1'b1;
       end else begin
@@ -224,7 +227,7 @@ module sgr_ingress_port
             state_d = PortDone;
           end
           chirp_d = chirp_d + 1'b1;
-          if (tx_d == TX_W'(NUM_TX - 1)) begin
+          if (rec_ddm_i[slot_d] || tx_d == TX_W'(NUM_TX - 1)) begin
             tx_d   = '0;
             loop_d = loop_d + 1'b1;
           end else begin
@@ -248,7 +251,7 @@ module sgr_ingress_port
           open_d = 1'b0;
           last_half_d = open_half_q;
           chirp_d = chirp_q + 1'b1;
-          if (tx_q == TX_W'(NUM_TX - 1)) begin
+          if (ddm || tx_q == TX_W'(NUM_TX - 1)) begin
             tx_d   = '0;
             loop_d = loop_q + 1'b1;
           end else begin

@@ -96,6 +96,7 @@ module tb_ingress;
     int timeout;
     bit overflow;  // the scenario expects a chirp buffer overflow in this frame
     bit both;  // and a frame start in the cycle of the overflow
+    bit ddm;  // Doppler-division MIMO: L chirps, every one in slot 0
   } request_t;
 
   request_t requests[$];
@@ -108,7 +109,7 @@ module tb_ingress;
 
   always_comb begin
     request_t r;
-    r = (stub_requests < requests.size()) ? requests[stub_requests] : '{0, 7, 1, 0, 0, 0};
+    r = (stub_requests < requests.size()) ? requests[stub_requests] : '{0, 7, 1, 0, 0, 0, 0};
     frame_grant = r.grant && (slot_busy != 2'b11);
     frame_slot = slot_busy[0];
     frame_num = FRAME_W'(stub_grants);
@@ -116,6 +117,7 @@ module tb_ingress;
     frame_prof.n_log2 = NLOG2_W'(r.n_log2);
     frame_prof.l_log2 = NLOG2_W'(r.l_log2);
     frame_prof.chirp_timeout = 16'(r.timeout);
+    frame_prof.mimo = r.ddm ? MIMO_DDM : MIMO_TDM;
     frame_prof.rwin_bank = 1'b1;
   end
 
@@ -219,10 +221,11 @@ module tb_ingress;
   endfunction
 
   // One chirp on one port, padded with idle cycles to the chirp period
-  task automatic put_chirp(int p, int frame, int chirp, bit fs, chirp_shape_t s, int period);
+  task automatic put_chirp(int p, int frame, int chirp, bit fs, chirp_shape_t s, int period,
+                           bit ddm = 1'b0);
     int used = 0;
     int tx;
-    tx = (s.tx < 0) ? chirp % NUM_TX : s.tx;
+    tx = (s.tx >= 0) ? s.tx : ddm ? 0 : chirp % NUM_TX;
     for (int n = 0; n < s.beats; n++) begin
       if (n == s.gap_at) begin
         repeat (s.gap) port_items[p].push_back(idle_item());
@@ -269,6 +272,7 @@ module tb_ingress;
     bit overflow;  // aborted by the scripted overflow
     bit both;  // aborted by a frame start in the cycle of an overflow
     err_flags_t stream_flags;  // flags raised before the abort cycle
+    bit ddm;
   } mframe_t;
 
   class mchirp_t;
@@ -324,7 +328,16 @@ module tb_ingress;
   endfunction
 
   function automatic int total_chirps(int f);
-    return NUM_TX << mframes[f].l_log2;
+    return mframes[f].ddm ? 1 << mframes[f].l_log2 : NUM_TX << mframes[f].l_log2;
+  endfunction
+
+  // Transmit slot of a chirp, and its loop
+  function automatic int slot_of_chirp(int f, int c);
+    return mframes[f].ddm ? 0 : c % NUM_TX;
+  endfunction
+
+  function automatic int loop_of_chirp(int f, int c);
+    return mframes[f].ddm ? c : c / NUM_TX;
   endfunction
 
   // ECC INJECTION MODEL
@@ -464,13 +477,15 @@ module tb_ingress;
       end
       mchirps[key] = mc;
     end
-    if (int'(it.user[TUSER_TX_LSB+:TX_W]) != mports[p].chirp % NUM_TX) begin
+    if (int'(it.user[TUSER_TX_LSB+:TX_W]) != slot_of_chirp(f, mports[p].chirp)) begin
       mchirps[key].slot_error = 1'b1;
       raise(f, 2);
     end
     mports[p].open  = 1'b1;
     mports[p].count = 0;
     model_write(p, it);
+    // TLAST on the start beat closes a chirp of one beat
+    if (it.last) model_close(p, 1'b1);
   endtask
 
   task automatic model_cycle(item_t items[NUM_PORTS]);
@@ -521,6 +536,7 @@ module tb_ingress;
             mf.aborted = r.overflow || !r.grant;
             mf.overflow = r.overflow;
             mf.both = r.both;
+            mf.ddm = r.ddm;
             mf.stream_flags = '0;
             if (r.overflow) expected_aborts.push_back(mframes.size());
             mf.ended = 1'b0;
@@ -764,7 +780,8 @@ module tb_ingress;
            ));
     end
     if (beat.desc.slot != 1'(slot_of_number(num_of(f)))) fail("slot of the chirp");
-    if (int'(beat.desc.loop) != mc.chirp / NUM_TX || int'(beat.desc.tx) != mc.chirp % NUM_TX) begin
+    if (int'(beat.desc.loop) != loop_of_chirp(f, mc.chirp) ||
+        int'(beat.desc.tx) != slot_of_chirp(f, mc.chirp)) begin
       fail($sformatf("loop %0d tx %0d of chirp %0d", beat.desc.loop, beat.desc.tx, mc.chirp));
     end
     if (int'(beat.desc.n_log2) != mframes[f].n_log2) fail("n_log2");
@@ -1048,6 +1065,7 @@ module tb_ingress;
     int special_port;
     int special_chirp;
     chirp_shape_t special;
+    bit ddm;
   } frame_plan_t;
 
   function automatic frame_plan_t plain_plan(int l_log2, int n);
@@ -1058,6 +1076,15 @@ module tb_ingress;
     fp.special_port = -1;
     fp.special_chirp = -1;
     fp.special = normal_shape(n);
+    fp.ddm = 1'b0;
+    return fp;
+  endfunction
+
+  function automatic frame_plan_t ddm_plan(int l_log2, int n);
+    frame_plan_t fp;
+    fp = plain_plan(l_log2, n);
+    fp.chirps = 1 << l_log2;
+    fp.ddm = 1'b1;
     return fp;
   endfunction
 
@@ -1067,7 +1094,7 @@ module tb_ingress;
       for (int c = 0; c < fp.chirps; c++) begin
         chirp_shape_t s;
         s = (p == fp.special_port && c == fp.special_chirp) ? fp.special : normal_shape(fp.n);
-        put_chirp(p, data_frame, c, c == 0, s, period_cycles);
+        put_chirp(p, data_frame, c, c == 0, s, period_cycles, fp.ddm);
       end
     end
     data_frame++;
@@ -1080,7 +1107,7 @@ module tb_ingress;
   endtask
 
   function automatic request_t req(bit grant, int n_log2, int l_log2, int timeout = 0,
-                                   bit overflow = 0, bit both = 0);
+                                   bit overflow = 0, bit both = 0, bit ddm = 0);
     request_t r;
     r.grant = grant;
     r.n_log2 = n_log2;
@@ -1088,6 +1115,7 @@ module tb_ingress;
     r.timeout = timeout;
     r.overflow = overflow;
     r.both = both;
+    r.ddm = ddm;
     return r;
   endfunction
 
@@ -1237,6 +1265,88 @@ module tb_ingress;
     put_frame(plain_plan(1, n), period);
     requests.push_back(req(1, 7, 1));
     put_frame(plain_plan(1, n), period);
+
+    drive_all();
+  endtask
+
+  // Doppler-division MIMO frames of L chirps, all in transmit slot 0
+  function automatic request_t ddm_req(int n_log2, int l_log2, int timeout = 0);
+    return req(1, n_log2, l_log2, timeout, 0, 0, 1);
+  endfunction
+
+  task automatic run_ddm();
+    frame_plan_t fp;
+    int n;
+    n = n_default;
+    period = n * NUM_RX + 64;
+
+    // A frame of 32 chirps, then TDM and DDM frames back to back
+    requests.push_back(ddm_req(7, 5));
+    put_frame(ddm_plan(5, n), period);
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+    requests.push_back(ddm_req(8, 3));
+    put_frame(ddm_plan(3, 2 * n), 2 * period);
+    put_gap(2 * period);
+    requests.push_back(req(1, 7, 1));
+    put_frame(plain_plan(1, n), period);
+
+    // Slot 1 on one chirp of one port, where TDM would expect it
+    requests.push_back(ddm_req(7, 4));
+    fp = ddm_plan(4, n);
+    fp.special_port = NUM_PORTS - 1;
+    fp.special_chirp = 1;
+    fp.special.tx = 1;
+    put_frame(fp, period);
+
+    // Slot 0 sequence in a TDM frame, wrong from its second chirp
+    requests.push_back(req(1, 7, 1));
+    fp = plain_plan(1, n);
+    fp.special_port = 0;
+    fp.special_chirp = 1;
+    fp.special.tx = 0;
+    put_frame(fp, period);
+
+    // Short chirp with TLAST
+    requests.push_back(ddm_req(7, 4));
+    fp = ddm_plan(4, n);
+    fp.special_port = 0;
+    fp.special_chirp = 6;
+    fp.special.beats = n - 40;
+    put_frame(fp, period);
+
+    // A chirp of one beat, opened and closed by the same beat
+    requests.push_back(ddm_req(7, 3));
+    fp = ddm_plan(3, n);
+    fp.special_port = 0;
+    fp.special_chirp = 2;
+    fp.special.beats = 1;
+    put_frame(fp, period);
+
+    // Lost TLAST on the last chirp, closed by the timeout
+    requests.push_back(ddm_req(7, 3, 200));
+    fp = ddm_plan(3, n);
+    fp.special_port = NUM_PORTS - 1;
+    fp.special_chirp = fp.chirps - 1;
+    fp.special.beats = n - 10;
+    fp.special.tlast = 1'b0;
+    put_frame(fp, period);
+
+    // Frame marker before the L-th chirp, then a good frame
+    requests.push_back(ddm_req(7, 4));
+    fp = ddm_plan(4, n);
+    fp.chirps = 15;
+    put_frame(fp, period);
+    requests.push_back(ddm_req(7, 4));
+    put_frame(ddm_plan(4, n), period);
+
+    // Excess chirps after the L-th, then a good frame
+    requests.push_back(ddm_req(7, 3));
+    fp = ddm_plan(3, n);
+    fp.chirps = fp.chirps + 3;
+    put_frame(fp, period);
+    requests.push_back(ddm_req(7, 3));
+    put_frame(ddm_plan(3, n), period);
 
     drive_all();
   endtask
@@ -1441,6 +1551,7 @@ module tb_ingress;
       "both": run_both();
       "ecc": run_ecc();
       "rate": run_rate();
+      "ddm": run_ddm();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 

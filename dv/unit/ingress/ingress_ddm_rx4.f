@@ -1,0 +1,4 @@
+// build: rx4
+// plusargs: +scenario=ddm
+--top-module tb_ingress
+dv/unit/ingress/tb_ingress.sv
