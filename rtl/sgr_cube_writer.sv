@@ -455,8 +455,13 @@ module sgr_cube_writer
 
   // BURST ADDRESS
   // The first burst of a tile starts at cube_base + tile * 256 and each
-  // further bin adds one plane of L * NUM_VCH * 4 bytes, or half that for a
-  // compressed tile.
+  // further bin adds one plane of L * NUM_VCH * 4 bytes in TDM or
+  // L * NUM_RX * 4 bytes in DDM, or half that for a compressed tile.
+  addr_t row_bytes;
+
+  assign row_bytes = (ctx_i[req_slot].prof.mimo == MIMO_DDM) ?
+      addr_t'(BIN_BYTES_W'(NUM_RX * 4)) : addr_t'(BIN_BYTES_W'(NUM_VCH * 4));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_hold_q <= 1'b0;
@@ -471,7 +476,7 @@ module sgr_cube_writer
                    !tile_req_done_q[req_tile_q]) begin
         addr_ok_q <= 1'b1;
         req_addr_q <= ctx_i[req_slot].cube_base + (addr_t'(tile_tag_q[req_tile_q].number) << 8);
-        plane_bytes_q <= (addr_t'(BIN_BYTES_W'(NUM_VCH * 4)) << ctx_i[req_slot].prof.l_log2) >>
+        plane_bytes_q <= (row_bytes << ctx_i[req_slot].prof.l_log2) >>
             tile_tag_q[req_tile_q].compress;
       end else if (req_accept) begin
         req_addr_q <= req_addr_q + plane_bytes_q;

@@ -32,11 +32,16 @@ module fv_cube_writer_sva
   addr_t [1:0]               plane_bytes;
   addr_t                     expect_addr;
 
-  // A compressed tile holds twice the chirps and a compressed plane half the bytes
+  // A compressed tile holds twice the chirps and a compressed plane half the
+  // bytes. A DDM frame has one chirp per loop.
   for (genvar s = 0; s < 2; s++) begin : g_shape
-    assign tiles[s] = (TILE_NUM_W + 1)'(((CHIRP_W + 1)'(NUM_TX) << ctx_i[s].prof.l_log2) >>
+    logic ddm;
+
+    assign ddm = ctx_i[s].prof.mimo == MIMO_DDM;
+    assign tiles[s] = (TILE_NUM_W + 1)'(((CHIRP_W + 1)'(ddm ? 1 : NUM_TX) <<
+                                         ctx_i[s].prof.l_log2) >>
                                         (TILE_W + 32'(ctx_i[s].prof.compress)));
-    assign plane_bytes[s] = (addr_t'(NUM_VCH * 4) << ctx_i[s].prof.l_log2) >>
+    assign plane_bytes[s] = (addr_t'(ddm ? NUM_RX * 4 : NUM_VCH * 4) << ctx_i[s].prof.l_log2) >>
         ctx_i[s].prof.compress;
   end
 

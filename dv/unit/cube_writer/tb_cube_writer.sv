@@ -105,8 +105,9 @@ module tb_cube_writer;
   bit     frame_aborted[int];
   longint abort_cycle  [int];
 
-  function automatic addr_t sample_addr(int slot, int chirp, int x, int bin);
-    return cube_base[slot] + addr_t'(longint'(bin) * PLANE) + addr_t'((chirp * NUM_RX + x) * 4);
+  function automatic addr_t sample_addr(int slot, int chirp, int x, int bin,
+                                       longint plane = PLANE);
+    return cube_base[slot] + addr_t'(longint'(bin) * plane) + addr_t'((chirp * NUM_RX + x) * 4);
   endfunction
 
   // WRITE CLIENT
@@ -509,17 +510,18 @@ module tb_cube_writer;
   endtask
 
   // CHECKS
-  task automatic check_frame(int frame, bit expect_all);
+  task automatic check_frame(int frame, bit expect_all, int chirps = CHIRPS,
+                             longint plane = PLANE);
     int slot;
     int missing = 0;
     int wrong = 0;
     int written = 0;
     slot = frame_slot[frame];
-    for (int c = 0; c < CHIRPS; c++) begin
+    for (int c = 0; c < chirps; c++) begin
       for (int x = 0; x < NUM_RX; x++) begin
         for (int r = 0; r < N; r++) begin
           longint key;
-          key = longint'(sample_addr(slot, c, x, r));
+          key = longint'(sample_addr(slot, c, x, r, plane));
           if (mem_writes.exists(key)) begin
             if (mem_writes[key] != 1) begin
               if (wrong++ < 5)
@@ -691,7 +693,8 @@ module tb_cube_writer;
 
   // Every block of the frame is written once, or none of an aborted frame's
   // blocks is written twice or wrong
-  task automatic check_comp_frame(int frame, bit expect_all);
+  task automatic check_comp_frame(int frame, bit expect_all, int blocks = BLOCKS_C,
+                                  longint plane = PLANE_C);
     int slot;
     int missing = 0;
     int wrong = 0;
@@ -699,7 +702,7 @@ module tb_cube_writer;
     bit any_clip = 1'b0;
     slot = frame_slot[frame];
     for (int r = 0; r < N; r++) begin
-      for (int b = 0; b < BLOCKS_C; b++) begin
+      for (int b = 0; b < blocks; b++) begin
         logic [255:0] want;
         logic [255:0] got;
         bit clip;
@@ -707,7 +710,7 @@ module tb_cube_writer;
         longint base;
         want = expected_block(frame, b, r, clip);
         any_clip |= clip;
-        base = longint'(cube_base[slot]) + longint'(r) * PLANE_C + longint'(b) * 32;
+        base = longint'(cube_base[slot]) + longint'(r) * plane + longint'(b) * 32;
         got = 'x;
         for (int w = 0; w < 8; w++) begin
           longint key;
@@ -741,8 +744,8 @@ module tb_cube_writer;
              written, missing, wrong, any_clip);
   endtask
 
-  task automatic check_comp_done(int frame);
-    check_comp_frame(frame, 1);
+  task automatic check_comp_done(int frame, int blocks = BLOCKS_C, longint plane = PLANE_C);
+    check_comp_frame(frame, 1, blocks, plane);
     if (!front_done_count.exists(frame) || front_done_count[frame] != 1) begin
       fail($sformatf("front done of frame %0d", frame));
     end
@@ -1044,6 +1047,143 @@ module tb_cube_writer;
     $display("ECC: %0d corrected, %0d uncorrectable words", got_corrected, got_uncorrectable);
   endtask
 
+  // DOPPLER-DIVISION MIMO FRAMES
+  // L chirps, one per loop, all in transmit slot 0. A plane holds
+  // L * NUM_RX samples, 512 bytes raw and 256 compressed at L = 32 in rx4.
+  localparam int unsigned L_LOG2_D = 5;
+  localparam int unsigned CHIRPS_D = 1 << L_LOG2_D;
+  localparam longint unsigned PLANE_D = longint'(CHIRPS_D) * NUM_RX * 4;
+  localparam longint unsigned PLANE_D_C = PLANE_D / 2;
+  localparam int unsigned BLOCKS_D = CHIRPS_D / BLOCK_CHIRPS;
+
+  task automatic set_ddm_profile(int slot, int frame, bit compress);
+    ctx[slot].frame = FRAME_W'(frame);
+    ctx[slot].prof.compress = compress;
+    ctx[slot].prof.l_log2 = NLOG2_W'(L_LOG2_D);
+    ctx[slot].prof.mimo = MIMO_DDM;
+  endtask
+
+  task automatic set_tdm_profile(int slot, int frame, bit compress);
+    set_profile(slot, frame, compress);
+    ctx[slot].prof.mimo = MIMO_TDM;
+  endtask
+
+  function automatic bin_beat_t ddm_beat(int frame, int slot, int chirp, int m, bit compress);
+    bin_beat_t b;
+    b = comp_beat(frame, slot, chirp, CHIRPS_D, m);
+    b.desc.loop = LOOP_W'(chirp);
+    b.desc.tx = '0;
+    if (!compress) begin
+      b.sample[0] = sample_of(frame, chirp, 2 * int'(b.pair), int'(b.bin));
+      b.sample[1] = sample_of(frame, chirp, 2 * int'(b.pair) + 1, int'(b.bin));
+    end
+    return b;
+  endfunction
+
+  task automatic send_ddm_frame(int frame, int slot, bit compress, int chirps = CHIRPS_D);
+    for (int c = 0; c < chirps; c++) begin
+      for (int m = 0; m < NUM_PAIRS * N; m++) send_beat(ddm_beat(frame, slot, c, m, compress));
+    end
+  endtask
+
+  task automatic check_ddm_done(int frame, bit compress);
+    if (compress) begin
+      check_comp_done(frame, BLOCKS_D, PLANE_D_C);
+    end else begin
+      check_frame(frame, 1, CHIRPS_D, PLANE_D);
+      if (!front_done_count.exists(frame) || front_done_count[frame] != 1) begin
+        fail($sformatf("front done of frame %0d", frame));
+      end
+      if (last_err[frame_slot[frame]] != '0) begin
+        fail($sformatf("frame %0d flags %h", frame, last_err[frame_slot[frame]]));
+      end
+    end
+  endtask
+
+  // Bursts of one frame are 8 beats, one tile of a plane each
+  task automatic expect_bursts(int bursts_before, int frames_raw, int frames_compressed, string what);
+    longint want;
+    want = (longint'(N) * (frames_raw * PLANE_D + frames_compressed * PLANE_D_C)) / 256;
+    if (longint'(bursts_total - bursts_before) != want) begin
+      fail($sformatf("%s: %0d bursts, expected %0d", what, bursts_total - bursts_before, want));
+    end
+  endtask
+
+  task automatic run_ddm();
+    int bursts_before;
+
+    // Raw and compressed frames back to back at full input rate
+    in_gap_percent = 0;
+    req_ready_percent = 100;
+    pop_percent = 100;
+    bursts_before = bursts_total;
+    claim_slot(0, 0);
+    set_ddm_profile(0, 0, 1'b0);
+    claim_slot(1, 1);
+    set_ddm_profile(1, 1, 1'b1);
+    send_ddm_frame(0, 0, 1'b0);
+    send_ddm_frame(1, 1, 1'b1);
+    wait_idle();
+    check_ddm_done(0, 1'b0);
+    check_ddm_done(1, 1'b1);
+    expect_bursts(bursts_before, 1, 1, "frames 0 and 1");
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+
+    // TDM then DDM with no gap between them, raw and compressed, under a
+    // random write client
+    in_gap_percent = 10;
+    req_ready_percent = 70;
+    pop_percent = 80;
+    claim_slot(0, 2);
+    set_tdm_profile(0, 2, 1'b0);
+    send_frame(2, 0, CHIRPS);
+    claim_slot(1, 3);
+    set_ddm_profile(1, 3, 1'b0);
+    send_ddm_frame(3, 1, 1'b0);
+    wait_idle();
+    check_frame(2, 1);
+    if (front_done_count[2] != 1) fail("front done of frame 2");
+    check_ddm_done(3, 1'b0);
+    claim_slot(0, 4);
+    set_tdm_profile(0, 4, 1'b1);
+    send_comp_frame(4, 0);
+    claim_slot(1, 5);
+    set_ddm_profile(1, 5, 1'b1);
+    send_ddm_frame(5, 1, 1'b1);
+    wait_idle();
+    check_comp_done(4);
+    check_ddm_done(5, 1'b1);
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+
+    // DDM then TDM, compressed then raw
+    claim_slot(0, 6);
+    set_ddm_profile(0, 6, 1'b1);
+    send_ddm_frame(6, 0, 1'b1);
+    claim_slot(1, 7);
+    set_tdm_profile(1, 7, 1'b0);
+    send_frame(7, 1, CHIRPS);
+    wait_idle();
+    check_ddm_done(6, 1'b1);
+    check_frame(7, 1);
+    if (front_done_count[7] != 1) fail("front done of frame 7");
+
+    // Aborted DDM frame, then a good one on the same slot
+    claim_slot(0, 8);
+    set_ddm_profile(0, 8, 1'b0);
+    send_ddm_frame(8, 0, 1'b0, CHIRPS_D / 2 + 1);
+    send_abort(8, 0);
+    wait_idle();
+    if (!abort_done_count.exists(8) || abort_done_count[8] != 1) fail("abort done of frame 8");
+    if (front_done_count.exists(8)) fail("front done for aborted frame 8");
+    check_frame(8, 0, CHIRPS_D, PLANE_D);
+    claim_slot(0, 9);
+    set_ddm_profile(0, 9, 1'b0);
+    send_ddm_frame(9, 0, 1'b0);
+    wait_idle();
+    check_ddm_done(9, 1'b0);
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+  endtask
+
   // MAIN
   initial begin
     err_flags_t want;
@@ -1065,8 +1205,10 @@ module tb_cube_writer;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    if ($test$plusargs("compress") || $test$plusargs("ecc")) begin
-      if ($test$plusargs("compress") && $test$plusargs("ecc")) begin
+    if ($test$plusargs("compress") || $test$plusargs("ecc") || $test$plusargs("ddm")) begin
+      if ($test$plusargs("ddm")) begin
+        run_ddm();
+      end else if ($test$plusargs("compress") && $test$plusargs("ecc")) begin
         run_compress_ecc();
       end else if ($test$plusargs("compress")) begin
         run_compress();
