@@ -30,6 +30,7 @@ module fv_cube_writer
 );
 
   localparam int unsigned VCH_BYTES = NUM_VCH * 4;
+  localparam int unsigned RX_BYTES = NUM_RX * 4;  // row of a DDM plane
   localparam int unsigned BLOCK_TILE_W = TILE_W + 1;  // compressed tile of 128 / NUM_RX chirps
   localparam int unsigned BLOCK_CHIRPS = BFP_CHANNELS / NUM_RX;
   localparam int unsigned STAGE_LATENCY = 2 + BFP_ENC_LATENCY;
@@ -96,24 +97,28 @@ module fv_cube_writer
   end
 
   // FRAME SHAPE PER SLOT
-  // A compressed tile holds twice the chirps and a compressed plane half the bytes
-  logic  [1:0][   CHIRP_W:0] chirps;  // 12 L chirps
+  // A compressed tile holds twice the chirps and a compressed plane half the
+  // bytes. The mode is free per slot, and a DDM frame has one chirp per loop.
+  logic  [1:0][   CHIRP_W:0] chirps;  // 12 L chirps, L in DDM
   logic  [1:0][TILE_NUM_W:0] tiles;
   logic  [1:0][   RANGE_W:0] range_bins;
   addr_t [1:0]               plane_bytes;
   logic  [1:0]               compress;
+  logic  [1:0]               ddm;
 
   for (genvar s = 0; s < 2; s++) begin : g_shape
     assign compress[s] = ctx_i[s].prof.compress;
+    assign ddm[s] = ctx_i[s].prof.mimo == MIMO_DDM;
 `ifdef FV_SMALL_PROFILE
     assign chirps[s] = (CHIRP_W + 1)'(TILE_CHIRPS << 32'(compress[s])) <<
         (ctx_i[s].prof.l_log2 - NLOG2_W'(L_LOG2_MIN));
 `else
-    assign chirps[s] = (CHIRP_W + 1)'(NUM_TX) << ctx_i[s].prof.l_log2;
+    assign chirps[s] = (CHIRP_W + 1)'(ddm[s] ? 1 : NUM_TX) << ctx_i[s].prof.l_log2;
 `endif
     assign tiles[s] = (TILE_NUM_W + 1)'(chirps[s] >> (TILE_W + 32'(compress[s])));
     assign range_bins[s] = (RANGE_W + 1)'(1) << ctx_i[s].prof.n_log2;
-    assign plane_bytes[s] = (addr_t'(VCH_BYTES) << ctx_i[s].prof.l_log2) >> compress[s];
+    assign plane_bytes[s] = (addr_t'(ddm[s] ? RX_BYTES : VCH_BYTES) << ctx_i[s].prof.l_log2) >>
+        compress[s];
   end
 
   // INPUT STREAM
