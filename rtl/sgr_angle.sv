@@ -40,8 +40,8 @@ module sgr_angle
   output err_flags_t                        err_flags_o
 );
 
-  localparam int unsigned SNAP_BEATS = NUM_VCH * 4 / (AXI_DATA_W / 8);
-  localparam int unsigned SNAP_ADDR_W = $clog2(SNAP_BEATS) + 1;
+  localparam int unsigned HALF_BEATS = SNAP_SAMPLES * 4 / (AXI_DATA_W / 8);
+  localparam int unsigned SNAP_ADDR_W = $clog2(HALF_BEATS) + 1;
   localparam int unsigned GRID_ADDR_W = 9;
   localparam int unsigned TR_ADDR_W = 9;
 
@@ -55,6 +55,7 @@ module sgr_angle
   // SNAPSHOT GATHER
   logic [1:0] snap_full;
   logic [1:0] snap_slot;
+  logic [1:0][DDM_BAND_W-1:0] snap_shift;
   logic snap_release;
   logic snap_rd_en;
   logic [SNAP_ADDR_W-1:0] snap_rd_addr;
@@ -63,6 +64,10 @@ module sgr_angle
   logic axi_err_slot;
   logic format_err;
   logic format_err_slot;
+  logic dec_valid;
+  logic dec_ready;
+  logic [LOOP_W-1:0] dec_doppler;
+  logic dec_ambig;
 
   sgr_angle_gather u_gather (
     .clk_i            (clk_i),
@@ -79,10 +84,15 @@ module sgr_angle
     .rd_resp_i        (rd_resp_i),
     .snap_full_o      (snap_full),
     .snap_slot_o      (snap_slot),
+    .snap_shift_o     (snap_shift),
     .snap_release_i   (snap_release),
     .snap_rd_en_i     (snap_rd_en),
     .snap_rd_addr_i   (snap_rd_addr),
     .snap_rd_data_o   (snap_rd_data),
+    .dec_valid_o      (dec_valid),
+    .dec_ready_i      (dec_ready),
+    .dec_doppler_o    (dec_doppler),
+    .dec_ambig_o      (dec_ambig),
     .snap_done_o      (snap_done_o),
     .snap_done_slot_o (snap_done_slot_o),
     .axi_err_o        (axi_err),
@@ -107,6 +117,7 @@ module sgr_angle
     .ctx_i         (ctx_i),
     .snap_full_i   (snap_full),
     .snap_slot_i   (snap_slot),
+    .snap_shift_i  (snap_shift),
     .snap_release_o(snap_release),
     .snap_rd_en_o  (snap_rd_en),
     .snap_rd_addr_o(snap_rd_addr),
@@ -227,6 +238,10 @@ module sgr_angle
     .tok_valid_i      (det_valid_i && gather_ready),
     .tok_ready_o      (queue_ready),
     .tok_i            (det_i),
+    .dec_valid_i      (dec_valid),
+    .dec_ready_o      (dec_ready),
+    .dec_doppler_i    (dec_doppler),
+    .dec_ambig_i      (dec_ambig),
     .credit_o         (credit),
     .take_i           (take),
     .res_valid_i      (res_valid),

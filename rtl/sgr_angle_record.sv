@@ -4,34 +4,39 @@
 module sgr_angle_record
   import sgr_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
   // TOKENS IN LIST ORDER
-  input  logic                          tok_valid_i,
-  output logic                          tok_ready_o,
-  input  det_beat_t                     tok_i,
+  input  logic                                 tok_valid_i,
+  output logic                                 tok_ready_o,
+  input  det_beat_t                            tok_i,
+  // BAND DECISIONS IN LIST ORDER
+  input  logic                                 dec_valid_i,
+  output logic                                 dec_ready_o,
+  input  logic       [LOOP_W-1:0]              dec_doppler_i,
+  input  logic                                 dec_ambig_i,
   // PEAK RESULTS
-  output logic                          credit_o,
-  input  logic                          take_i,
-  input  logic                          res_valid_i,
-  input  logic                          res_second_i,
-  input  logic                          res_ovf_i,
-  input  logic       [1:0][ANGLE_W-1:0] res_azimuth_i,
-  input  logic       [1:0][ANGLE_W-1:0] res_elevation_i,
+  output logic                                 credit_o,
+  input  logic                                 take_i,
+  input  logic                                 res_valid_i,
+  input  logic                                 res_second_i,
+  input  logic                                 res_ovf_i,
+  input  logic       [       1:0][ANGLE_W-1:0] res_azimuth_i,
+  input  logic       [       1:0][ANGLE_W-1:0] res_elevation_i,
   // GATHER EVENTS
-  input  logic                          end_done_i,
-  input  logic                          axi_err_i,
-  input  logic                          axi_err_slot_i,
-  input  logic                          format_err_i,
-  input  logic                          format_err_slot_i,
+  input  logic                                 end_done_i,
+  input  logic                                 axi_err_i,
+  input  logic                                 axi_err_slot_i,
+  input  logic                                 format_err_i,
+  input  logic                                 format_err_slot_i,
   // RECORDS
-  output logic                          rec_valid_o,
-  input  logic                          rec_ready_i,
-  output rec_beat_t                     rec_o,
+  output logic                                 rec_valid_o,
+  input  logic                                 rec_ready_i,
+  output rec_beat_t                            rec_o,
   // FRAME ERRORS
-  output logic                          err_valid_o,
-  output logic                          err_slot_o,
-  output err_flags_t                    err_flags_o
+  output logic                                 err_valid_o,
+  output logic                                 err_slot_o,
+  output err_flags_t                           err_flags_o
 );
 
   localparam int unsigned TOKEN_DEPTH = 16;
@@ -39,6 +44,11 @@ module sgr_angle_record
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
   localparam int unsigned ENDS_W = $clog2(TOKEN_DEPTH + 2);
   localparam int unsigned LG_W = 9;
+
+  typedef struct packed {
+    logic [LOOP_W-1:0] doppler;
+    logic ambig;
+  } decision_t;
 
   typedef struct packed {
     logic second;
@@ -103,6 +113,29 @@ module sgr_angle_record
     .out_valid_o(res_out_valid),
     .out_ready_i(res_pop),
     .out_data_o (res_head),
+    .count_o    ()
+  );
+
+  // Every snapshot is decided before its walk, so a detection's decision is
+  // queued long before its result.
+  logic dec_out_valid;
+  decision_t dec_in;
+  decision_t dec_head;
+
+  assign dec_in = '{doppler: dec_doppler_i, ambig: dec_ambig_i};
+
+  sgr_fifo #(
+    .WIDTH($bits(decision_t)),
+    .DEPTH(TOKEN_DEPTH)
+  ) u_decisions (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (dec_valid_i),
+    .in_ready_o (dec_ready_o),
+    .in_data_i  (dec_in),
+    .out_valid_o(dec_out_valid),
+    .out_ready_i(res_pop),
+    .out_data_o (dec_head),
     .count_o    ()
   );
 
@@ -258,10 +291,11 @@ module sgr_angle_record
       default: begin
         rec_o.kind = TOKEN_ENTRY;
         rec_o.rec.range = 10'(cur_q.det.range);
-        rec_o.rec.doppler = 8'(cur_q.det.doppler);
+        rec_o.rec.doppler = 8'(dec_head.doppler);
         rec_o.rec.peak = peak_index;
         rec_o.rec.flags[0] = !peak_index && res_head.second;
         rec_o.rec.flags[1] = res_head.ovf;
+        rec_o.rec.flags[2] = dec_head.ambig;
         rec_o.rec.azimuth = res_head.azimuth[peak_index];
         rec_o.rec.elevation = res_head.elevation[peak_index];
         rec_o.rec.snr = snr_q;
@@ -314,6 +348,7 @@ module sgr_angle_record
   `SGR_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
   `SGR_ASSERT(rec_held, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
   `SGR_ASSERT(result_has_room, res_valid_i |-> res_ready)
+  `SGR_ASSERT(decision_before_result, res_out_valid |-> dec_out_valid)
   `SGR_ASSERT(result_reserved, res_valid_i |-> reserved_q != '0)
   `SGR_ASSERT(credit_bound, 32'(reserved_q) <= RESULT_DEPTH)
   `SGR_ASSERT(end_count_bound, 32'(ends_q) <= TOKEN_DEPTH + 1)

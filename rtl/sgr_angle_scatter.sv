@@ -4,40 +4,41 @@
 module sgr_angle_scatter
   import sgr_pkg::*;
 #(
-  localparam int unsigned SNAP_BEATS = NUM_VCH * 4 / (AXI_DATA_W / 8),
-  localparam int unsigned SNAP_ADDR_W = $clog2(SNAP_BEATS) + 1,
+  localparam int unsigned HALF_BEATS = SNAP_SAMPLES * 4 / (AXI_DATA_W / 8),
+  localparam int unsigned SNAP_ADDR_W = $clog2(HALF_BEATS) + 1,
   localparam int unsigned GRID_ADDR_W = 9  // row pair and column
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  frame_ctx_t [            1:0] ctx_i,
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
+  input  frame_ctx_t [            1:0]                 ctx_i,
   // SNAPSHOTS
-  input  logic       [            1:0] snap_full_i,
-  input  logic       [            1:0] snap_slot_i,
-  output logic                         snap_release_o,
-  output logic                         snap_rd_en_o,
-  output logic       [SNAP_ADDR_W-1:0] snap_rd_addr_o,
-  input  beat_t                        snap_rd_data_i,
+  input  logic       [            1:0]                 snap_full_i,
+  input  logic       [            1:0]                 snap_slot_i,
+  input  logic       [            1:0][DDM_BAND_W-1:0] snap_shift_i,    // q* of a DDM snapshot
+  output logic                                         snap_release_o,
+  output logic                                         snap_rd_en_o,
+  output logic       [SNAP_ADDR_W-1:0]                 snap_rd_addr_o,
+  input  beat_t                                        snap_rd_data_i,
   // CALIBRATION AND CHANNEL MAP TABLES
-  output logic                         cal_rd_en_o,
-  output logic                         cal_bank_o,
-  output logic       [      VCH_W-1:0] cal_addr_o,
-  input  cplx_t                        cal_data_i,
-  output logic                         map_rd_en_o,
-  output logic                         map_bank_o,
-  output logic       [      VCH_W-1:0] map_addr_o,
+  output logic                                         cal_rd_en_o,
+  output logic                                         cal_bank_o,
+  output logic       [      VCH_W-1:0]                 cal_addr_o,
+  input  cplx_t                                        cal_data_i,
+  output logic                                         map_rd_en_o,
+  output logic                                         map_bank_o,
+  output logic       [      VCH_W-1:0]                 map_addr_o,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic       [           15:0] map_data_i,      // reserved bits ignored
+  input  logic       [           15:0]                 map_data_i,      // reserved bits ignored
   /* verilator lint_on UNUSEDSIGNAL */
   // GRIDS TO THE AZIMUTH TRANSFORM
-  output logic       [            1:0] grid_full_o,
-  output logic       [            1:0] grid_slot_o,
-  output logic       [            1:0] grid_ovf_o,
-  input  logic                         grid_release_i,
-  input  logic                         grid_rd_en_i,
-  input  logic                         grid_rd_buf_i,
-  input  logic       [GRID_ADDR_W-1:0] grid_rd_addr_i,
-  output cplx_t      [            1:0] grid_rd_data_o   // even row, odd row
+  output logic       [            1:0]                 grid_full_o,
+  output logic       [            1:0]                 grid_slot_o,
+  output logic       [            1:0]                 grid_ovf_o,
+  input  logic                                         grid_release_i,
+  input  logic                                         grid_rd_en_i,
+  input  logic                                         grid_rd_buf_i,
+  input  logic       [GRID_ADDR_W-1:0]                 grid_rd_addr_i,
+  output cplx_t      [            1:0]                 grid_rd_data_o   // even row, odd row
 );
 
   localparam int unsigned GRID_ROWS = 16;
@@ -46,6 +47,7 @@ module sgr_angle_scatter
   localparam int unsigned SELECT_W = $clog2(LANES_PER_BEAT);
   localparam int unsigned CMUL_LATENCY = 3;
   localparam int unsigned WRITE_DELAY = CMUL_LATENCY + 2;  // RAM read, operand register, cmul
+  localparam int unsigned SAMPLE_IDX_W = SNAP_ADDR_W - 1 + SELECT_W;
 
   typedef struct packed {
     logic valid;
@@ -60,6 +62,7 @@ module sgr_angle_scatter
   logic dst_q;  // grid buffer being written
   logic release_grid_q;  // grid the azimuth side releases next
   logic slot_q;
+  logic [DDM_BAND_W-1:0] shift_q;
   logic start;
   logic walk_last;
   logic [1:0] grid_busy_q;
@@ -74,6 +77,7 @@ module sgr_angle_scatter
       vch_q <= '0;
       src_q <= 1'b0;
       slot_q <= 1'b0;
+      shift_q <= '0;
       pending_q <= '0;
     end else begin
       pending_q <= {pending_q[WRITE_DELAY-1:0], active_q};
@@ -81,6 +85,7 @@ module sgr_angle_scatter
         active_q <= 1'b1;
         vch_q <= '0;
         slot_q <= snap_slot_i[src_q];
+        shift_q <= snap_shift_i[src_q];
       end else if (walk_last) begin
         active_q <= 1'b0;
         src_q <= !src_q;
@@ -90,9 +95,25 @@ module sgr_angle_scatter
     end
   end
 
+  // SAMPLE OF THE CHANNEL
+  // In a DDM frame channel v of transmitter k takes row (q* + tx_band[k]) mod M
+  // of the snapshot, and a disabled transmitter's channels write nothing.
+  logic ddm;
+  logic [TX_W-1:0] tx;
+  logic [DDM_BAND_W-1:0] band;
+  logic [SAMPLE_IDX_W-1:0] sample;
+  logic enabled;
+
+  assign ddm = (ctx_i[slot_q].prof.mimo == MIMO_DDM);
+  assign tx = TX_W'(vch_q >> RX_W);
+  assign band = (shift_q + ctx_i[slot_q].prof.tx_band[tx])
+      & DDM_BAND_W'((32'd1 << ctx_i[slot_q].prof.ddm_bands) - 32'd1);
+  assign sample = ddm ? SAMPLE_IDX_W'({band, vch_q[RX_W-1:0]}) : SAMPLE_IDX_W'(vch_q);
+  assign enabled = !ddm || ctx_i[slot_q].prof.tx_enable[tx];
+
   // TABLE AND SNAPSHOT READS
   assign snap_rd_en_o = active_q;
-  assign snap_rd_addr_o = {src_q, vch_q[VCH_W-1:SELECT_W]};
+  assign snap_rd_addr_o = {src_q, sample[SAMPLE_IDX_W-1:SELECT_W]};
   assign cal_rd_en_o = active_q;
   assign cal_bank_o = ctx_i[slot_q].prof.cal_bank;
   assign cal_addr_o = vch_q;
@@ -111,6 +132,7 @@ module sgr_angle_scatter
 
   // OPERANDS
   logic read_valid_q;
+  logic read_enabled_q;
   logic [SELECT_W-1:0] read_select_q;
   cplx_t sample_q;
   cplx_t cal_q;
@@ -119,11 +141,13 @@ module sgr_angle_scatter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
+      read_enabled_q <= 1'b0;
       cell_q <= '0;
     end else begin
       read_valid_q <= active_q;
+      read_enabled_q <= active_q && enabled;
       cell_q <= '{
-          valid: map_data_i[15] && read_valid_q,
+          valid: map_data_i[15] && read_valid_q && read_enabled_q,
           row: map_data_i[11:8],
           column: map_data_i[5:0]
       };
@@ -131,7 +155,7 @@ module sgr_angle_scatter
   end
 
   always_ff @(posedge clk_i) begin
-    read_select_q <= vch_q[SELECT_W-1:0];
+    read_select_q <= sample[SELECT_W-1:0];
     sample_q <= snap_rd_data_i[32*read_select_q+:32];
     cal_q <= cal_data_i;
   end
@@ -253,6 +277,7 @@ module sgr_angle_scatter
 
   // CHECKS
   `SGR_ASSERT_INIT(channels_fill_beats, NUM_VCH % LANES_PER_BEAT == 0)
+  `SGR_ASSERT_INIT(rows_fit_half, 32'(1 << SAMPLE_IDX_W) >= DDM_BANDS_MAX * NUM_RX)
   `SGR_ASSERT_KNOWN(start_known, start)
   `SGR_ASSERT(walk_of_full_snapshot, active_q |-> snap_full_i[src_q])
   `SGR_ASSERT(write_of_free_grid, write_cell.valid |-> !grid_busy_q[dst_q])

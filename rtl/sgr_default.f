@@ -47,6 +47,7 @@ rtl/sgr_cfar_threshold.sv
 rtl/sgr_cfar.sv
 rtl/sgr_det_list.sv
 rtl/sgr_angle_azimuth.sv
+rtl/sgr_angle_bands.sv
 rtl/sgr_angle_elevation.sv
 rtl/sgr_angle_gather.sv
 rtl/sgr_angle_peak.sv
