@@ -116,6 +116,7 @@ module tb_angle;
   int n_log2[2];
   int l_log2[2];
   bit compress[2];
+  bit ddm[2];
   logic [31:0] cal_mem[2][NUM_VCH];
   logic [15:0] map_mem[2][NUM_VCH];
   beat_t memory[longint unsigned];
@@ -138,6 +139,7 @@ module tb_angle;
     longint unsigned address;
     beat_t beat;
     logic [31:0] w0, w1, w2, w3;
+    logic [4*NUM_TX-1:0] band_word;
 
     fd = $fopen({vectors, "/angle_stim.txt"}, "r");
     if (fd == 0) $fatal(1, "no stimulus file in %s", vectors);
@@ -163,6 +165,15 @@ module tb_angle;
           compress[a] = 1'(k);
           n_log2[a] = b;
           l_log2[a] = c;
+        end
+        "ddm": begin
+          void'($sscanf(line, "ddm %d %d %d %h %h", a, b, c, w0, band_word));
+          ctx_i[a].prof.mimo = MIMO_DDM;
+          ctx_i[a].prof.ddm_bands = 3'(b);
+          ctx_i[a].prof.ddm_ambig_shift = 5'(c);
+          ctx_i[a].prof.tx_enable = NUM_TX'(w0);
+          ctx_i[a].prof.tx_band = band_word;
+          ddm[a] = 1'b1;
         end
         "cal": begin
           void'($sscanf(line, "cal %d %d %h", a, b, w0));
@@ -341,13 +352,15 @@ module tb_angle;
     return pair_events && held.size() != 0 && cycle < held[0].since + PAIR_DRAIN;
   endfunction
 
+  // A DDM plane holds L rows of NUM_RX samples, a TDM plane L rows of NUM_VCH.
   function automatic int snapshot_plane(addr_t addr, output int slot);
     for (int s = 0; s < 2; s++) begin
-      addr_t cell_bytes;
-      cell_bytes = compress[s] ? addr_t'(SNAP_BYTES / 2) : addr_t'(SNAP_BYTES);
-      if (addr >= ctx_i[s].cube_base && addr < ctx_i[s].cube_base + (cell_bytes << (n_log2[s] + l_log2[s]))) begin
+      addr_t row_bytes;
+      row_bytes = ddm[s] ? addr_t'(NUM_RX * 4) : addr_t'(SNAP_BYTES);
+      if (compress[s]) row_bytes = row_bytes / 2;
+      if (addr >= ctx_i[s].cube_base && addr < ctx_i[s].cube_base + (row_bytes << (n_log2[s] + l_log2[s]))) begin
         slot = s;
-        return int'(((addr - ctx_i[s].cube_base) / cell_bytes) >> l_log2[s]);
+        return int'(((addr - ctx_i[s].cube_base) / row_bytes) >> l_log2[s]);
       end
     end
     slot = -1;
@@ -568,6 +581,7 @@ module tb_angle;
     void'($urandom(seed));
 
     ctx_i = '0;
+    ddm = '{1'b0, 1'b0};
     wm_i = '0;
     wm_step = '{0, 0};
     slot_flags = '{'0, '0};
