@@ -12,8 +12,29 @@ set out_max [expr {0.30 * $clk_period}]
 set out_min [expr {0.00 * $clk_period}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $in_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
+
+# UNIT INPUTS
+# A unit laid out alone takes its internal inputs from flops of other units on
+# the same clock tree, so their delays are timed from one of its own register
+# clock pins and carry that pin's clock latency once the tree is built. The
+# tool keeps one reference pin per port, so the maximum delay moves with it.
+set unit_inputs {}
+set reference_clock_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+if { $::env(DESIGN_NAME) ne "sgr_top" && $reference_clock_pin ne "" } {
+  set block_ports [get_ports -quiet {rst_ni s_axis_* m_axi_* psel_i penable_i pwrite_i \
+    paddr_i* pwdata_i* pstrb_i* pprot_i*}]
+  set unit_inputs [delete_from_list $data_inputs $block_ports]
+  set data_inputs [delete_from_list $data_inputs $unit_inputs]
+}
+
+if { [llength $data_inputs] > 0 } {
+  set_input_delay -max $in_max -clock clk $data_inputs
+  set_input_delay -min $in_min -clock clk $data_inputs
+}
+if { [llength $unit_inputs] > 0 } {
+  set_input_delay -max $in_max -clock clk -reference_pin $reference_clock_pin $unit_inputs
+  set_input_delay -min $in_min -clock clk -reference_pin $reference_clock_pin $unit_inputs
+}
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
