@@ -5,6 +5,8 @@ module sgr_ram_1p #(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned FLOP_MAX_BITS = 4096,  // largest array kept in flops
+  parameter bit INPUT_REGS = 1'b0,  // inputs registered at each macro, one more cycle
+  parameter bit OUTPUT_REGS = 1'b0,  // read data registered at each macro, one more cycle
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk_i,
@@ -102,17 +104,55 @@ module sgr_ram_1p #(
 
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    logic ram_en;
+    logic ram_we;
+    logic [ADDR_W-1:0] ram_addr;
+    logic [WIDTH-1:0] ram_wdata;
+
+    if (INPUT_REGS) begin : g_input_regs
+      logic en_q;
+      logic we_q;
+      logic [ADDR_W-1:0] addr_q;
+      logic [WIDTH-1:0] wdata_q;
+
+      always_ff @(posedge clk_i) begin
+        en_q <= en_i;
+        we_q <= we_i;
+        addr_q <= addr_i;
+        wdata_q <= wdata_i;
+      end
+
+      assign ram_en = en_q;
+      assign ram_we = we_q;
+      assign ram_addr = addr_q;
+      assign ram_wdata = wdata_q;
+    end else begin : g_direct_inputs
+      assign ram_en = en_i;
+      assign ram_we = we_i;
+      assign ram_addr = addr_i;
+      assign ram_wdata = wdata_i;
+    end
 
     always_ff @(posedge clk_i) begin
-      if (en_i && we_i) begin
-        mem_q[addr_i] <= wdata_i;
+      if (ram_en && ram_we) begin
+        mem_q[ram_addr] <= ram_wdata;
       end
-      if (en_i && !we_i) begin
-        rdata_q <= mem_q[addr_i];
+      if (ram_en && !ram_we) begin
+        rdata_q <= mem_q[ram_addr];
       end
     end
 
-    assign rdata_o = rdata_q;
+    if (OUTPUT_REGS) begin : g_output_regs
+      logic [WIDTH-1:0] out_q;
+
+      always_ff @(posedge clk_i) begin
+        out_q <= rdata_q;
+      end
+
+      assign rdata_o = out_q;
+    end else begin : g_direct_output
+      assign rdata_o = rdata_q;
+    end
 
   end else begin : g_macros
 `ifdef SYNTHESIS
@@ -148,19 +188,67 @@ module sgr_ram_1p #(
       assign row_en = en_i && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        logic [MACRO_WIDTH-1:0] wd;
-        logic [MACRO_WIDTH-1:0] rd;
+        logic                    ce;
+        logic                    we;
+        logic [MACRO_ADDR_W-1:0] addr;
+        logic [ MACRO_WIDTH-1:0] wd;
+        logic [ MACRO_WIDTH-1:0] rd;
 
-        assign wd = wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
-        assign rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
+        // Input registers
+        // Each macro gets its own copy, so that placement can put it beside
+        // the macro. The keep attribute stops synthesis from merging the
+        // copies of one row or column back into one register.
+        if (INPUT_REGS) begin : g_input_regs
+          logic                    ce_q;
+          logic                    we_q;
+          logic [MACRO_ADDR_W-1:0] addr_q;
+          logic [ MACRO_WIDTH-1:0] wd_q;
+
+          (* keep *)
+          always_ff @(posedge clk_i) begin
+            ce_q   <= row_en;
+            we_q   <= we_i;
+            addr_q <= macro_addr;
+            wd_q   <= wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
+          end
+
+          assign ce   = ce_q;
+          assign we   = we_q;
+          assign addr = addr_q;
+          assign wd   = wd_q;
+        end else begin : g_direct_inputs
+          assign ce   = row_en;
+          assign we   = we_i;
+          assign addr = macro_addr;
+          assign wd   = wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
+        end
+
+        // Read data register
+        // A macro loads its own copy only in the cycle after its own read, so
+        // the copy holds the read data until that macro is read again.
+        if (OUTPUT_REGS) begin : g_output_reg
+          logic                   take_q;
+          logic [MACRO_WIDTH-1:0] rd_q;
+
+          always_ff @(posedge clk_i) begin
+            take_q <= ce && !we;
+            if (take_q) begin
+              rd_q <= rd;
+            end
+          end
+
+          assign rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd_q;
+        end else begin : g_direct_output
+          assign rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
+        end
 
         case (KIND)
           0: begin : g_m
             fakeram7_256x256 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -168,9 +256,9 @@ module sgr_ram_1p #(
           1: begin : g_m
             fakeram_256x128 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -178,9 +266,9 @@ module sgr_ram_1p #(
           2: begin : g_m
             fakeram_256x64 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -188,9 +276,9 @@ module sgr_ram_1p #(
           3: begin : g_m
             fakeram7_256x32 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -198,9 +286,9 @@ module sgr_ram_1p #(
           4: begin : g_m
             fakeram7_256x34 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -208,9 +296,9 @@ module sgr_ram_1p #(
           5: begin : g_m
             fakeram7_2048x39 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -218,9 +306,9 @@ module sgr_ram_1p #(
           6: begin : g_m
             fakeram7_64x256 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -228,9 +316,9 @@ module sgr_ram_1p #(
           7: begin : g_m
             fakeram_512x8 u_macro (
               .clk    (clk_i),
-              .ce_in  (row_en),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
             );
@@ -243,25 +331,62 @@ module sgr_ram_1p #(
     // A macro drives its output on every enabled cycle, writes included,
     // and leaves it undefined when idle. The output is therefore taken from
     // the macro only in the cycle after a read and from a hold register
-    // afterwards.
+    // afterwards. With read data registers the registers hold it themselves
+    // and only the row of the last read is kept.
+    logic macro_read;
+    logic [ROW_W-1:0] macro_row;
     logic read_q;
     logic [ROW_W-1:0] row_q;
-    logic [WIDTH-1:0] hold_q;
     logic [WIDTH-1:0] macro_rdata;
+
+    if (INPUT_REGS) begin : g_read_delay
+      logic read_in_q;
+      logic [ROW_W-1:0] row_in_q;
+
+      always_ff @(posedge clk_i) begin
+        read_in_q <= en_i && !we_i;
+        if (en_i && !we_i) begin
+          row_in_q <= row;
+        end
+      end
+
+      assign macro_read = read_in_q;
+      assign macro_row  = row_in_q;
+    end else begin : g_read_now
+      assign macro_read = en_i && !we_i;
+      assign macro_row  = row;
+    end
 
     assign macro_rdata = rdata_rows[row_q][WIDTH-1:0];
 
     always_ff @(posedge clk_i) begin
-      read_q <= en_i && !we_i;
-      if (en_i && !we_i) begin
-        row_q <= row;
-      end
-      if (read_q) begin
-        hold_q <= macro_rdata;
+      read_q <= macro_read;
+      if (macro_read) begin
+        row_q <= macro_row;
       end
     end
 
-    assign rdata_o = read_q ? macro_rdata : hold_q;
+    if (OUTPUT_REGS) begin : g_hold_rows
+      logic [ROW_W-1:0] out_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          out_row_q <= row_q;
+        end
+      end
+
+      assign rdata_o = rdata_rows[out_row_q][WIDTH-1:0];
+    end else begin : g_hold_data
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_q) begin
+          hold_q <= macro_rdata;
+        end
+      end
+
+      assign rdata_o = read_q ? macro_rdata : hold_q;
+    end
 `endif
   end
 

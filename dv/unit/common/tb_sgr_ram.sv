@@ -1,12 +1,15 @@
 module tb_sgr_ram #(
   parameter int unsigned WIDTH    = 16,
   parameter int unsigned DEPTH_1P = 40,
-  parameter int unsigned DEPTH_2P = 64
+  parameter int unsigned DEPTH_2P = 64,
+  parameter bit          INPUT_REGS  = 1'b0,
+  parameter bit          OUTPUT_REGS = 1'b0
 );
 
   localparam int unsigned CYCLES = 20_000;
   localparam int unsigned FILL = (DEPTH_1P > DEPTH_2P) ? DEPTH_1P : DEPTH_2P;
   localparam int unsigned WATCHDOG = CYCLES + FILL + 10_000;
+  localparam int unsigned EXTRA_1P = 32'(INPUT_REGS) + 32'(OUTPUT_REGS);  // cycles past the first
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -19,8 +22,10 @@ module tb_sgr_ram #(
   logic [           WIDTH-1:0] rdata;
 
   sgr_ram_1p #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH_1P)
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH_1P),
+    .INPUT_REGS (INPUT_REGS),
+    .OUTPUT_REGS(OUTPUT_REGS)
   ) u_ram_1p (
     .clk_i  (clk),
     .en_i   (en),
@@ -58,6 +63,7 @@ module tb_sgr_ram #(
   logic [WIDTH-1:0] model_1p[DEPTH_1P];
   logic [WIDTH-1:0] model_2p[DEPTH_2P];
   logic [WIDTH-1:0] expect_1p;
+  logic [WIDTH-1:0] expect_1p_q;
   logic [WIDTH-1:0] expect_2p;
   logic checking;
   int unsigned collisions;
@@ -65,9 +71,29 @@ module tb_sgr_ram #(
   logic last_wr_en;
   logic [$clog2(DEPTH_2P)-1:0] last_wr_addr;
 
+  // The single-port read result is delayed by the wrapper's extra stages
+  logic [EXTRA_1P:0] read_1p;
+  logic [WIDTH-1:0] word_1p[EXTRA_1P+1];
+
   always @(posedge clk) begin
-    if (en && !we) begin
-      expect_1p <= model_1p[addr];
+    read_1p[0] <= en && !we;
+    word_1p[0] <= model_1p[addr];
+    for (int unsigned stage = 1; stage <= EXTRA_1P; stage++) begin
+      read_1p[stage] <= read_1p[stage-1];
+      word_1p[stage] <= word_1p[stage-1];
+    end
+  end
+
+  always_comb begin
+    expect_1p = expect_1p_q;
+    if (read_1p[EXTRA_1P]) begin
+      expect_1p = word_1p[EXTRA_1P];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_1p[EXTRA_1P]) begin
+      expect_1p_q <= word_1p[EXTRA_1P];
     end
     if (en && we) begin
       model_1p[addr] <= wdata;
@@ -131,7 +157,7 @@ module tb_sgr_ram #(
     {en, we, wr_en} = '0;
     en = 1'b1;
     rd_en = 1'b1;
-    @(negedge clk);
+    repeat (1 + EXTRA_1P) @(negedge clk);
     checking = 1'b1;
 
     // Random traffic, with idle and write cycles that must hold the read data
