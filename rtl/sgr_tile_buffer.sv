@@ -52,7 +52,7 @@ module sgr_tile_buffer
 
   localparam int unsigned ALL_BANKS = 2 * NUM_BANKS;
   localparam int unsigned BANK_W = $clog2(ALL_BANKS);
-  localparam int unsigned DEPTH = 4;  // covers the three cycles from issue to queue
+  localparam int unsigned DEPTH = 5;  // covers the four cycles from issue to queue
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
   // WRITE ENCODING AND INJECTION
@@ -63,7 +63,7 @@ module sgr_tile_buffer
   logic [ALL_BANKS+STAGE_BANKS-1:0][CODE_W-1:0] inject_flip;
   logic [            NUM_BANKS-1:0][WORD_W-1:0] write_word;
   logic [            NUM_BANKS-1:0][CODE_W-1:0] write_code;
-  logic [            NUM_BANKS-1:0][CODE_W-1:0] write_code_q;
+  logic [            NUM_BANKS-1:0][CODE_W-1:0] write_code_flip;
   logic                                         injected;
 
   for (genvar b = 0; b < ALL_BANKS; b++) begin : g_write
@@ -104,13 +104,14 @@ module sgr_tile_buffer
       .code_o(write_code[b])
     );
 
-    always_ff @(posedge clk_i) begin
-      write_code_q[b] <= write_code[b] ^ inject_flip[{write_tile_i, 2'(b)}];
-    end
+    assign write_code_flip[b] = write_code[b] ^ inject_flip[{write_tile_i, 2'(b)}];
   end
 
   // BANKS
-  // Every macro input comes from a register.
+  // The banks register their inputs and read data at every macro, because
+  // one register per bank could not reach eight macros spread over the die
+  // within a cycle. A read therefore takes three cycles and a write lands
+  // one cycle after its request.
   logic [1:0][NUM_BANKS-1:0][CODE_W-1:0] bank_rdata;
   logic read_go;
 
@@ -118,38 +119,23 @@ module sgr_tile_buffer
 
   for (genvar t = 0; t < 2; t++) begin : g_tile
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-      logic                   wr;
-      logic                   rd;
-      logic                   en_q;
-      logic                   we_q;
-      logic [TILE_ADDR_W-1:0] addr_q;
+      logic wr;
+      logic rd;
 
       assign wr = bank_write[t*NUM_BANKS+b];
       assign rd = read_go && read_tile_i == 1'(t);
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          en_q <= 1'b0;
-          we_q <= 1'b0;
-        end else begin
-          en_q <= wr || rd;
-          we_q <= wr;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        addr_q <= wr ? write_addr_i : read_addr_i;
-      end
-
       sgr_ram_1p #(
-        .WIDTH(CODE_W),
-        .DEPTH(RANGE_MAX * 8)
+        .WIDTH      (CODE_W),
+        .DEPTH      (RANGE_MAX * 8),
+        .INPUT_REGS (1'b1),
+        .OUTPUT_REGS(1'b1)
       ) u_ram (
         .clk_i  (clk_i),
-        .en_i   (en_q),
-        .we_i   (we_q),
-        .addr_i (addr_q),
-        .wdata_i(write_code_q[b]),
+        .en_i   (wr || rd),
+        .we_i   (wr),
+        .addr_i (wr ? write_addr_i : read_addr_i),
+        .wdata_i(write_code_flip[b]),
         .rdata_o(bank_rdata[t][b])
       );
 
@@ -158,26 +144,34 @@ module sgr_tile_buffer
   end
 
   // READ PIPELINE
-  // Stage 1 is the RAM cycle, stage 2 decodes and writes the queue.
+  // Stage 1 is the macro input register, stage 2 the RAM cycle, and stage 3
+  // takes the registered read data, decodes it and writes the queue.
   logic                   s1_valid_q;
   logic                   s2_valid_q;
+  logic                   s3_valid_q;
   logic                   s1_tile_q;
   logic                   s2_tile_q;
+  logic                   s3_tile_q;
   logic [TILE_ADDR_W-1:0] s1_addr_q;
   logic [TILE_ADDR_W-1:0] s2_addr_q;
+  logic [TILE_ADDR_W-1:0] s3_addr_q;
   logic                   s1_keep;
   logic                   s2_keep;
+  logic                   s3_keep;
 
   assign s1_keep = s1_valid_q && !(flush_i && s1_tile_q == flush_tile_i);
   assign s2_keep = s2_valid_q && !(flush_i && s2_tile_q == flush_tile_i);
+  assign s3_keep = s3_valid_q && !(flush_i && s3_tile_q == flush_tile_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= read_go;
       s2_valid_q <= s1_keep;
+      s3_valid_q <= s2_keep;
     end
   end
 
@@ -186,46 +180,56 @@ module sgr_tile_buffer
     s1_addr_q <= read_addr_i;
     s2_tile_q <= s1_tile_q;
     s2_addr_q <= s1_addr_q;
+    s3_tile_q <= s2_tile_q;
+    s3_addr_q <= s2_addr_q;
   end
 
   // DECODE
-  logic  [NUM_BANKS-1:0] s2_single;
-  logic  [NUM_BANKS-1:0] s2_double;
-  beat_t                 s2_beat;
+  logic  [NUM_BANKS-1:0] s3_single;
+  logic  [NUM_BANKS-1:0] s3_double;
+  beat_t                 s3_beat;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_dec
     sgr_secded_dec #(
       .DATA_W(WORD_W)
     ) u_dec (
-      .code_i  (bank_rdata[s2_tile_q][b]),
-      .data_o  (s2_beat[WORD_W*b+:WORD_W]),
-      .single_o(s2_single[b]),
-      .double_o(s2_double[b])
+      .code_i  (bank_rdata[s3_tile_q][b]),
+      .data_o  (s3_beat[WORD_W*b+:WORD_W]),
+      .single_o(s3_single[b]),
+      .double_o(s3_double[b])
     );
   end
 
-  assign arrive_o = s2_keep;
-  assign arrive_tile_o = s2_tile_q;
-  assign double_o = s2_keep && s2_double != '0;
+  assign arrive_o = s3_keep;
+  assign arrive_tile_o = s3_tile_q;
+  assign double_o = s3_keep && s3_double != '0;
 
   // QUEUE
   // Beats of a flushed tile sit at the head, ahead of any beat of the other tile.
+  // DEPTH is not a power of two, so the pointers wrap explicitly.
+  function automatic logic [PTR_W-1:0] wrap(logic [PTR_W:0] index);
+    return (32'(index) >= DEPTH) ? PTR_W'(32'(index) - DEPTH) : PTR_W'(index);
+  endfunction
+
   beat_t [DEPTH-1:0] data_q;
   logic [DEPTH-1:0] tile_q;
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [PTR_W:0] count_q;
   logic [PTR_W:0] drop;
+  logic [PTR_W-1:0] flush_slot;
   logic pop;
 
   assign pop = head_pop_i && head_valid_o;
 
   always_comb begin
     drop = (PTR_W + 1)'(pop);
+    flush_slot = head_q;
     if (flush_i) begin
       drop = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        if ((PTR_W + 1)'(i) < count_q && tile_q[PTR_W'(head_q+PTR_W'(i))] == flush_tile_i) begin
+        flush_slot = wrap((PTR_W + 1)'(head_q) + (PTR_W + 1)'(i));
+        if ((PTR_W + 1)'(i) < count_q && tile_q[flush_slot] == flush_tile_i) begin
           drop = drop + 1'b1;
         end
       end
@@ -233,12 +237,13 @@ module sgr_tile_buffer
   end
 
   // Credit counts the reads in flight, so the queue never overflows
-  assign read_ready_o = 32'(count_q) + 32'(s1_valid_q) + 32'(s2_valid_q) - 32'(pop) < DEPTH;
+  assign read_ready_o = 32'(count_q) + 32'(s1_valid_q) + 32'(s2_valid_q) + 32'(s3_valid_q) -
+      32'(pop) < DEPTH;
 
   always_ff @(posedge clk_i) begin
-    if (s2_keep) begin
-      data_q[tail_q] <= s2_beat;
-      tile_q[tail_q] <= s2_tile_q;
+    if (s3_keep) begin
+      data_q[tail_q] <= s3_beat;
+      tile_q[tail_q] <= s3_tile_q;
     end
   end
 
@@ -248,11 +253,11 @@ module sgr_tile_buffer
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (s2_keep) begin
-        tail_q <= tail_q + 1'b1;
+      if (s3_keep) begin
+        tail_q <= wrap((PTR_W + 1)'(tail_q) + 1'b1);
       end
-      head_q  <= head_q + PTR_W'(drop);
-      count_q <= count_q + (PTR_W + 1)'(s2_keep) - drop;
+      head_q  <= wrap((PTR_W + 1)'(head_q) + drop);
+      count_q <= count_q + (PTR_W + 1)'(s3_keep) - drop;
     end
   end
 
@@ -266,8 +271,8 @@ module sgr_tile_buffer
   always_comb begin
     double_bank = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-      if (s2_double[b]) begin
-        double_bank = BANK_W'({s2_tile_q, 2'(b)});
+      if (s3_double[b]) begin
+        double_bank = BANK_W'({s3_tile_q, 2'(b)});
       end
     end
   end
@@ -277,19 +282,19 @@ module sgr_tile_buffer
       ecc_event_o <= '0;
     end else begin
       ecc_event_o.injected <= injected;
-      ecc_event_o.corrected <= (s2_keep ? ECC_COUNT_W'($countones(
-          s2_single
+      ecc_event_o.corrected <= (s3_keep ? ECC_COUNT_W'($countones(
+          s3_single
       )) : '0) + stage_corrected_i;
-      ecc_event_o.uncorrectable <= (s2_keep ? ECC_COUNT_W'($countones(
-          s2_double
+      ecc_event_o.uncorrectable <= (s3_keep ? ECC_COUNT_W'($countones(
+          s3_double
       )) : '0) + stage_uncorrectable_i;
-      ecc_event_o.addr <= (s2_keep && s2_double != '0) ? ECC_ADDR_W'({double_bank, s2_addr_q}) :
+      ecc_event_o.addr <= (s3_keep && s3_double != '0) ? ECC_ADDR_W'({double_bank, s3_addr_q}) :
           stage_double_addr_i;
     end
   end
 
   // CHECKS
-  `SGR_ASSERT(queue_no_overflow, count_q + (PTR_W + 1)'(s2_keep) <= (PTR_W + 1)'(DEPTH))
+  `SGR_ASSERT(queue_no_overflow, count_q + (PTR_W + 1)'(s3_keep) <= (PTR_W + 1)'(DEPTH))
   `SGR_ASSERT(flush_keeps_order, flush_i && pop |-> head_tile_o == flush_tile_i)
   `SGR_ASSERT(head_stable, head_valid_o && !head_pop_i && !flush_i |=> head_valid_o && $stable
                            (head_data_o))
