@@ -2,12 +2,12 @@
 # RANGE_MAX 256 keeps them few, and the truncated select does not depend on the build.
 [gold]
 read_verilog -sv -lib dv/unit/common/asap7/fakeram7_2048x39.sv dv/unit/common/asap7/fakeram7_256x256.sv dv/unit/common/asap7/fakeram7_256x32.sv dv/unit/common/asap7/fakeram7_256x34.sv dv/unit/common/asap7/fakeram7_64x256.sv dv/unit/common/asap7/fakeram_256x128.sv dv/unit/common/asap7/fakeram_256x64.sv dv/unit/common/asap7/fakeram_512x8.sv dv/unit/common/asap7/fakeregfile_128x64.sv dv/unit/common/asap7/fakeregfile_32x46.sv dv/unit/common/asap7/fakeregfile_64x64.sv 
-read_slang -D SYNTHESIS -D SGR_NUM_RX=4 -D SGR_RANGE_MAX=256 -I rtl rtl/sgr_pkg.sv rtl/sgr_ram_1r1w.sv rtl/sgr_bfp_dec.sv rtl/sgr_angle_gather.sv --top sgr_angle_gather
+read_slang -D SYNTHESIS -D SGR_NUM_RX=4 -D SGR_RANGE_MAX=256 -I rtl rtl/sgr_pkg.sv rtl/sgr_ram_1r1w.sv rtl/sgr_bfp_dec.sv rtl/sgr_angle_bands.sv rtl/sgr_angle_gather.sv --top sgr_angle_gather
 prep -top sgr_angle_gather
 
 [gate]
 read_verilog -sv -lib dv/unit/common/asap7/fakeram7_2048x39.sv dv/unit/common/asap7/fakeram7_256x256.sv dv/unit/common/asap7/fakeram7_256x32.sv dv/unit/common/asap7/fakeram7_256x34.sv dv/unit/common/asap7/fakeram7_64x256.sv dv/unit/common/asap7/fakeram_256x128.sv dv/unit/common/asap7/fakeram_256x64.sv dv/unit/common/asap7/fakeram_512x8.sv dv/unit/common/asap7/fakeregfile_128x64.sv dv/unit/common/asap7/fakeregfile_32x46.sv dv/unit/common/asap7/fakeregfile_64x64.sv 
-read_slang -Wno-error=range-oob -D SYNTHESIS -D SGR_NUM_RX=4 -D SGR_RANGE_MAX=256 -I rtl rtl/sgr_pkg.sv rtl/sgr_ram_1r1w.sv rtl/sgr_bfp_dec.sv build/formal/mutants/sgr_angle_gather_mutant.sv --top sgr_angle_gather_mutant
+read_slang -Wno-error=range-oob -D SYNTHESIS -D SGR_NUM_RX=4 -D SGR_RANGE_MAX=256 -I rtl rtl/sgr_pkg.sv rtl/sgr_ram_1r1w.sv rtl/sgr_bfp_dec.sv rtl/sgr_angle_bands.sv build/formal/mutants/sgr_angle_gather_mutant.sv --top sgr_angle_gather_mutant
 rename sgr_angle_gather_mutant sgr_angle_gather
 prep -top sgr_angle_gather
 
