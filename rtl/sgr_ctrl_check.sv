@@ -68,7 +68,7 @@ module sgr_ctrl_check
 
     distinct = 1'b1;
     for (int b = 0; b < DDM_BANDS_MAX; b++) begin
-      distinct = distinct && $onehot0(users[b]);
+      distinct = distinct && ((users[b] & (users[b] - 1'b1)) == '0);
     end
 
     unique case (prof.ddm_bands)
