@@ -265,7 +265,7 @@ A DDM plane has ``L * NUM_RX`` samples, a twelfth of a TDM plane of the same ``L
 
 Compute goes through the eight planes of a buffer in order. The window and FFT are those of TDM, each receive channel taking the place of a virtual channel, and the TDM-MIMO correction is bypassed whatever ``tdm_en`` says. The watermark moves by eight range bins, once all write-back bursts of the run and all eight power rows have their B responses. ``N`` is a multiple of 8 in every legal profile, so a run never crosses a frame.
 
-The Doppler plane is stored fold-major: bin ``b = m F + j`` (band ``m``, fold cell ``j``) goes to row ``j M + m``, so the ``M`` bands of one fold cell lie together and the angle engine reads them as one contiguous snapshot. Compute applies the permutation as it writes results into the buffer. All ``L`` rows of those channels have been read by then, as in TDM. Write-back then reads the buffer in order at one beat per cycle in every build, and every DRAM burst stays contiguous. Reading the natural order at write-back would take a beat's words from rows ``F`` apart in the same bank in the 4- and 8-channel builds, at a half or a quarter of the rate.
+The Doppler plane is stored fold-major: bin ``b = m F + j`` (band ``m``, fold cell ``j``) goes to row ``j M + m``, so the ``M`` bands of one fold cell lie together and the angle engine reads them as one contiguous snapshot. Compute applies the permutation as it writes results into the buffer. All ``L`` rows of those channels have been read by then, as in TDM. Write-back then reads the buffer in order at one beat per cycle in every build, and every DRAM burst stays contiguous. Because the permuted rows fall in every bank, a result write would often meet a compute read of the same single-port bank. An eight-entry result queue in front of the buffers and a second compute write port let up to two results leave per cycle into banks that the read is not using, so reads never wait (513.0 cycles per plane against 512 in ``doppler_ddm_rate``). TDM result writes go through the same queue one cycle later than before.
 
 The power is folded on its way out. The accumulator sums the channel power of each bin as in TDM, and the readout goes through it in fold order at one entry per cycle, adding the ``M`` bins of fold cell ``j`` before the shift and the cap. The shift and cap therefore apply once, to a sum of up to 40 bits. A DDM power row has ``F`` words, written as one burst of ``F / 8`` beats, and it goes to CFAR like a TDM row.
 
@@ -368,7 +368,7 @@ Memories
      - range window, Doppler window, calibration, channel map, two banks each, single port
      - none
 
-The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a four-entry queue, so a read is issued only against a free queue entry and the rate is kept. The plane buffers encode and decode as described under "Back end".
+The ECC word of every protected memory is its write granule and each granule is its own bank, so no write becomes a read-modify-write. The chirp and tile buffers encode on the registered write and decode in a read pipeline that feeds a queue (four entries in the chirp buffer, five in the tile buffer), so a read is issued only against a free queue entry and the rate is kept. Each tile-buffer macro has its own registers for enable, address and write data and its own read-data register (the ``INPUT_REGS`` and ``OUTPUT_REGS`` options of ``sgr_ram_1p``), so the layout can place them beside it, and the tile buffer's read pipeline is three stages deep. The plane buffers encode and decode as described under "Back end".
 
 The CFAR row memory, the detection list and the angle engine's buffers carry neither parity nor SECDED. Each holds data derived within one frame for a short time (a few dozen power rows, one frame's detections, one detection's snapshot and spectrum), so an upset can spoil at most one frame's thresholds or one detection, and the next frame starts from fresh data. The chirp, tile and plane memories hold the raw and transformed samples of every channel, which is where an upset would spread into a whole plane or chirp. Parity alone would only add a flag with no action behind it, and SECDED on these arrays would widen 42 CFAR row macros, six list macros and the angle buffers for data that does not outlive the frame.
 

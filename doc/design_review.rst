@@ -459,7 +459,7 @@ The Doppler fill was changed to take compressed planes in pairs behind one read 
 Doppler-division MIMO
 ---------------------
 
-A reviewer who saw only the requirements and the plan worked cases through its section on Doppler-division MIMO against the rest of the chain. Three high findings changed the plan, and so did two of its three low points. The tests named below are planned and none exists yet.
+A reviewer who saw only the requirements and the plan worked cases through its section on Doppler-division MIMO against the rest of the chain. Three high findings changed the plan, and so did two of its three low points. The unit tests named below pass in ``make test``. The top-level tests exist but have not run on the merged DDM RTL and run from ``make regress``, and the release run at the DDM profile has not been made (known issues).
 
 .. list-table:: Findings on Doppler-division MIMO
    :header-rows: 1
@@ -472,22 +472,57 @@ A reviewer who saw only the requirements and the plan worked cases through its s
    * - ``M = 16`` with the three transmitters of transceiver ``c`` on bands ``4c``, ``4c + 1`` and ``4c + 2`` leaves bands 3, 7, 11 and 15 empty. The empty-band sums are equal at shifts 1, 5, 9 and 13, so a target at ``d = 90`` (``q = 5``, ``j = 10``) is reported at ``d = 26``, every transmitter's channels are taken from the wrong band and the angle is wrong as well. ``M = 4`` with bands 0 and 2 fails the same way.
      - high
      - The profile check refuses a band table whose empty-band mask equals any of its nonzero rotations.
-     - Planned: control unit test ``ctrl_ddm`` of the rule at ``M`` = 4, 8 and 16 with refused and accepted masks; top-level ``ddm_refused`` with a refused table (``invalid_config``, frame dropped, next frame good).
+     - Control unit test ``ctrl_ddm`` of the rule at ``M`` = 4, 8 and 16 with refused and accepted masks; top-level ``ddm_refused`` with a refused table (``invalid_config``, frame dropped, next frame good).
    * - ``M = 8`` leaves at least five transmitters disabled. A channel of disabled transmitter 9 that shares a grid cell with a channel of transmitter 1 wrote its zero over transmitter 1's sample in the ascending walk, so the aperture had holes and the peaks and sidelobes were wrong.
      - high
      - The walk skips the channels of disabled transmitters, with no grid write and the valid bit left as it is.
-     - Planned: angle unit test ``angle_ddm_disabled`` and top-level ``ddm_disabled_tx`` at ``M`` = 8 and 4, with disabled transmitters sharing grid cells with enabled ones, bit-true against the model and the azimuth of a target against float64.
+     - Angle unit test ``angle_ddm_disabled`` and top-level ``ddm_disabled_tx`` at ``M`` = 8 and 4, with disabled transmitters sharing grid cells with enabled ones, bit-true against the model and the azimuth of a target against float64.
    * - One DDM plane per buffer paid a read latency every plane. At the DDM profile 256 beats compressed gave about 76% useful plane reads, and 512 raw about 82%, or about 77% with snapshot reads sharing R. The plan's fallback, pairs of planes, had no second free buffer when compute sets the pace.
      - high
      - A plane buffer holds eight consecutive planes in DDM, read and written back as one contiguous run. Compute makes one power row per plane, and the watermark moves by eight range bins.
-     - Planned: top-level ``ddm_chirp_timing`` and ``make release`` at the DDM profile, raw and compressed, with plane-read useful beats measured while the angle engine reads snapshots.
+     - Top-level ``ddm_chirp_timing`` (not run on the merged RTL) and ``make release`` (not run) at the DDM profile, raw and compressed, with plane-read useful beats measured while the angle engine reads snapshots.
    * - The power fold added ``M`` rows that were already shifted and capped to 32 bits, so the sum could need four more bits.
      - low
      - The fold sums before the power shift and the cap.
-     - Planned: Doppler unit test ``doppler_ddm_power_full_scale`` with power near full scale in every band, bit-true.
+     - Doppler unit test ``doppler_ddm_power_full_scale`` with power near full scale in every band, bit-true.
    * - Fold-major write-back in the 4- and 8-channel builds took the words of one beat from buffer rows ``L / M`` apart in the same bank, so write-back ran at a half or a quarter of its rate. A compressed plane of the 4-channel build at ``L = 32`` (256 bytes) was smaller than one 16-beat burst.
      - low
      - Compute applies the permutation as it writes into the plane buffer, so write-back reads the buffer in order at full rate. Runs of eight planes make every write-back a whole number of bursts.
-     - Planned: Doppler unit tests ``doppler_ddm_rx4`` and ``doppler_ddm_rx8`` at ``L = 32``, raw and compressed, with write-back at full rate.
+     - Doppler unit tests ``doppler_ddm_rx4`` and ``doppler_ddm_rx8`` at ``L = 32``, raw and compressed, with write-back at full rate.
 
 The reviewer also noted that two targets in one range bin whose Doppler bins differ by a multiple of ``L / M`` share a fold cell, so their bands overlap and the decision can be wrong. This is a limit of the mode and not a fault of the plan. The specification states it, and the ambiguity flag marks many such cases.
+
+Review of the Doppler-division MIMO architecture
+------------------------------------------------
+
+A second reviewer, given only the requirements and the architecture with its DDM section, worked cases through the section and recomputed its budgets. One finding was high.
+
+.. list-table:: Findings on the DDM architecture
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - A DDM run lies in the buffer in linear group order, so the permuted result row ``j M + m`` can fall in the bank that compute reads in the same cycle. With ``NUM_RX = 4``, ``L = 128`` and ``M = 8``, plane 1 reads row 40 (bank 0) in the cycle that plane 0 writes bin 3 to row 24 (bank 0). Every build has such profiles, in either FFT output order, and the banks are single port.
+     - high
+     - An eight-entry result queue and a second compute write port on the plane buffers, so results go into banks that the read is not using and the read never waits.
+     - ``doppler_ddm_rate`` (513.0 cycles per plane against 512), ``doppler_ddm``, ``doppler_ddm_rx4``, ``doppler_ddm_rx8`` and ``doppler_ddm_bfp`` bit-true with the plane-buffer port assertions on. The ECC of second-port writes has no test (known issues).
+   * - The compressed snapshot address was given only in its raw form, which for the last cell of the DDM profile points past the compressed cube.
+     - low
+     - The specification gives ``r * Pc + j * M * NUM_RX * 2`` beside the raw address.
+     - ``angle_ddm_compress``.
+   * - CFAR at ``F = 8`` with ``Td = 3`` costs more than the 8 cycles per cell of the unit table by the plan's per-row cost, and in the 4-channel build at ``L = 64``, ``M = 4`` a row takes longer than compute's plane, so CFAR paces the back end.
+     - low
+     - The next row's settings load as the previous row issues its last read (7.86 cycles per cell at ``F = 8``). The pacing is stated in the known issues.
+     - ``cfar_ddm`` with its rate checks; the pacing is not measured at the top level.
+   * - In the 4-channel build a plane's fold readout and its compute both take ``L`` cycles, so any pipeline cycle of the power accumulator stalls compute.
+     - low
+     - None. The runs of that build are limited by read latency (55 to 59 cycles per plane against 32 of compute at ``L = 32``), which no target covers.
+     - ``doppler_ddm_rx4``.
+   * - The architecture called a DDM plane a sixth of a TDM plane.
+     - low
+     - A twelfth, as every figure already used.
+     - none needed.
+

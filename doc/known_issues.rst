@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Doppler-division MIMO has top-level tests, but the RTL in this tree has no DDM path yet. Every DDM test (``ddm_*`` in ``dv/top``) fails at its first DDM frame, which the block takes as a TDM frame of ``12 * L`` chirps, flags with slot errors and aborts at the next frame start, and all of them are listed in ``dv/known_failing.txt``.
+- Doppler-division MIMO is built in every unit it touches (control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer), each with DDM unit tests bit-true against the reference model, and the reference model, transceiver model, top-level testbench and 16 top-level DDM tests (``ddm_*`` in ``dv/top``) exist. The top-level DDM tests have not run on the RTL with every unit's DDM path merged, so they run from ``make regress`` and not in CI. Two of them (``ddm_m16``, ``ddm_m4_l32``) ran once on an early merge of the units, before the last Doppler, control and angle changes, and failed: ``ddm_m16`` with three W beats of partial strobes outside ring writes and 59,904 read beats of unwritten memory, ``ddm_m4_l32`` with 14,976 read beats of unwritten memory. These have not been traced. Not done yet: mutant rows and coverage of the new logic, floorplans of the changed units, gate-level runs, ``make release`` at the DDM profile and the DDM chirp-timing figures. ``ID`` still reads release 1.1.
 - Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 
@@ -15,13 +15,13 @@ Targets missed or not measured
 
 - Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose ``make floorplan`` on the RTL with compression gives +760.0 ps at 23,930 cells.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- Three of the five units under 40,000 cells are laid out to the end of routing with no router DRC violation and no negative slack: the detection list, the point-cloud writer and the memory port (README). The other two miss, and we list them with their best figures instead of running them again:
+- Four of the five units under 40,000 cells are laid out to the end of routing with no router DRC violation and no negative slack: the detection list, the point-cloud writer, the memory port and control (README). The cube writer misses:
 
-  - Control routes with 0 DRC violations and meets setup at both corners (WC +526.0 ps, BC +840.5 ps), but misses hold: WC -156.8 ps on 1,677 endpoints and BC -50.0 ps on 700. The failing paths start at input ports. The shared SDC gives every input a minimum delay of 0.05 of the period (139 ps), while the clock reaches the capturing flops a few hundred picoseconds after the port's clock edge, and the control unit has the most input bits of any unit (ECC events, counts and error flags of every unit). Hold repair after clock-tree synthesis put in 6,309 buffers and stopped at the tool's buffer limit at -135.1 ps, so the routed run skipped hold repair. Inside the block these inputs come from flops on the same clock tree, so a minimum input delay that includes the source's clock latency, or a whole-block layout, would show the real margin. The BC failures are the range-window macros' 50 ps data hold time. The first run stopped in the power grid (PDN-0233), because the 4.18 um ``fakeram_512x8`` is narrower than the 5.4 um pitch of the M5 stripes that connect macro pins, and the layout config now adds stripes at half pitch for control.
-  - The cube writer misses setup by about 2 ns. Its 64 ``fakeram7_2048x39`` tile-buffer macros spread over a 535 um die, and each tile bank drives its eight macros from one address and control register, so with ideal clocks after placement the worst path is already -1,848.5 ps, most of it in long nets to the macro pins. With the macros clocked four to a leaf buffer (the layout config), clock-tree synthesis gave -3,623.9 ps at WC on 1,075 endpoints, and timing repair did not get past -3,364.5 ps in 1,240 iterations. The run was restarted with that repair and the one after global routing skipped: after global routing WC setup is -1,983.7 ps, WC hold -1,035.9 ps, BC setup -740.2 ps and BC hold -1,073.1 ps (estimated parasitics). Its detailed routing was stopped when it reached 14 GB in its first iteration beside the control run, with the machine out of memory. An earlier run with the flow's clock-tree options hung all 64 macros on one leaf buffer (-2,689.6 ps setup and -2,382 ps hold after clock-tree synthesis). A register per macro row of the tile buffer, or a macro placement that keeps each bank's macros together, is the fix we would try next.
+  - Control was routed again on the release 1.1 RTL, before the DDM profile check was added to it, with the SDC that times the inputs a unit takes from flops of other units from one of the unit's own register clock pins (``-reference_pin``), so their minimum delay includes the clock tree's latency. Hold repair after clock-tree synthesis then put in 408 buffers, and the routed unit meets setup and hold at both corners (README). The reference pin also moves the maximum input delay by that latency, because OpenSTA keeps one reference per port, which lowered WC setup from +526.0 ps to +279.1 ps. The detection list, point-cloud writer and memory port were laid out with the earlier SDC and have not been run again with this one. The run took 12.1 GB at its peak.
+  - The cube writer misses setup by about 2 ns. Its 64 ``fakeram7_2048x39`` tile-buffer macros spread over a 535 um die, and each tile bank drives its eight macros from one address and control register, so with ideal clocks after placement the worst path is already -1,848.5 ps, most of it in long nets to the macro pins. With the macros clocked four to a leaf buffer (the layout config), clock-tree synthesis gave -3,623.9 ps at WC on 1,075 endpoints, and timing repair did not get past -3,364.5 ps in 1,240 iterations. The run was restarted with that repair and the one after global routing skipped: after global routing WC setup is -1,983.7 ps, WC hold -1,035.9 ps, BC setup -740.2 ps and BC hold -1,073.1 ps (estimated parasitics). Its detailed routing was stopped when it reached 14 GB in its first iteration beside the control run, with the machine out of memory. An earlier run with the flow's clock-tree options hung all 64 macros on one leaf buffer (-2,689.6 ps setup and -2,382 ps hold after clock-tree synthesis). Those runs were on the release 1.0 RTL. The tile buffer now takes the wrapper's per-macro input and read-data registers (``INPUT_REGS``, ``OUTPUT_REGS`` of ``sgr_ram_1p``), which places the enable, address and write data of each macro and its registered read data beside the macro, and its read queue holds five beats. ``make floorplan`` gives +678.0 ps at 54,717 cells on that RTL, an estimate with ideal wires that says nothing of the placement miss. The new RTL has not been laid out. The per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands one cycle later, in a tile that reset has emptied, and one write to an unknown address can land at the first clock edge after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI takes 86 min 16 s on two cores, over the 60 minutes aimed at and close to the limit of 90 (the hard limit is 120). We timed ``.ci/run`` on a clean clone of the tree with every compression test under ``taskset -c 0,1``, with an empty HOME and a cold compiler cache, on an otherwise idle machine. It passed and used 10,258 CPU s: lint 43 s, test 3,524 s (183 passed and one known failure skipped), elab 97 s beside formal 759 s, and the mutants 848 s. The test step grew from 2,270 s with the nine compressed stress tests, the rx4 compressed chirp timing, the one-bin test and their two new build models. After the timed run three of them (``compress_range256``, ``compress_range512`` and ``chirp_timing_compress_rx4``, 1,110 CPU s in that run) moved to ``make regress``, which should save about nine minutes, and that suite has not been timed. Cutting CI further needs fewer or cheaper model builds (one top-level model for more of the tests, or a compiler cache that CI keeps) or shorter top-level tests.
+- CI on two cores has not been timed since the DDM unit tests were added. The last timed run, before the three compression tests moved to ``make regress``, took 86 min 16 s under ``taskset -c 0,1`` (lint 43 s, test 3,524 s, elab 97 s beside formal 759 s, mutants 848 s). The tree with DDM ran ``.ci/run`` on eight cores only: lint, test (210 passed, 0 failed), elab and formal (729 s wall) passed, and the mutant step (634 s wall) failed on row 11, whose table line a merge had moved to the twin assignment in the reset branch. With rows 5 and 11 back on their lines both were killed, and ``make mutants-ci`` ran again on its own (README). The DDM unit tests, the slower eqy proof of mutant row 105 (746 s on one core, as the angle gather now pulls in the band-decision module) and ``model_figures_ddm`` add to that time by an amount not measured.
 - Compressed frames at ``N = 512`` and ``L = 32`` (``dv/top/chirp_timing_compress.f``) reach 83.8%, 83.7% and 83.7% plane-read useful beats for the three frames, 3.7 points above the 80% target, with 2.3 ms latency and 89.9% of cube-write beats useful. Before the fill took compressed planes two at a time they reached 78.8%, 78.7% and 78.1%. A trace of a one-frame run of the same profile gave 54,781 active cycles without a beat, of which 32,378 were the read latency at the start of the 512 plane fills (58 to 72 cycles each, against 384 beats of data) and 21,893 were gaps between beats from the memory stalls. At the full profile a compressed plane is 1,536 beats, and no release run has measured it.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 - The ``rx4`` build misses the 80% plane-read target at full chirp timing (``N = 512``, 9-cycle beats, 7,200-cycle chirps), with ``compress`` set or clear. ``chirp_timing_compress_rx4`` (``L = 32``) reaches 69.0%, 69.0% and 69.1% for its three frames and ``chirp_timing_compress_rx4_l64`` (``L = 64``) 77.7%, 77.9% and 77.8%, so both are listed as known failures. Both run in ``make regress``, to keep CI within its time. Latency (0.62 ms and 1.35 ms at worst) and cube-write beats (89.7% and 89.9% at worst) meet their targets, and both runs are bit-true with every client's bytes as predicted. The same stimulus without ``compress``, run as a probe and not kept, gives 69.0%, 69.0% and 68.9% at ``L = 32`` and 77.6%, 77.5% and 77.4% at ``L = 64``, so the fill pairing brings compressed planes level with raw ones and the shortfall belongs to the build. A raw plane of this build at ``L = 32`` is 192 beats, the size of a compressed pair, and each such fill pays the memory model's 54 to 70 cycles of read latency at its start besides the stalls, about 86 cycles without a beat per 192 beats of data. The full profile (``L = 128``) has not been run in this build.
@@ -68,7 +68,7 @@ Weaknesses found by review or reading
 - ``sgr_mem_port.sv`` and ``sgr_ctrl_apb.sv`` hold 625 and 605 lines of logic (no blank, comment or assertion lines), about the 600 at which a file is split, and are not split.
 - A double error on a plane buffer write-back read is credited to the right frame with no spare cycle, because the next fill can take the buffer in the cycle the error is decoded.
 - The repair unit's lookahead queue is about 5,000 flops (33 entries of 152 bits) outside the RAM wrappers. Its channel state save and restore never meet only because ingress sends whole chirps pair by pair, which an assertion checks.
-- CFAR holds ``Gr + Tr`` rows ahead even with the range test off, and runs near 7 cycles per cell at ``L = 32`` because of its fixed cost per row.
+- CFAR holds ``Gr + Tr`` rows ahead even with the range test off. Its rate is now measured from the first cell in to the frame's end token out, which gives 6.30 cycles per cell at ``L = 256`` with every test on (5.16 by the earlier input-side measure). DDM rows of 8 cells run at 7.86 cycles per cell, close to the limit of 8. In a DDM frame of the 4-channel build with ``M = 4`` the Doppler engine gives a cell every 4 cycles, so CFAR paces the engine there, at most about ``N * F * 8`` cycles per frame, not measured at the top level.
 - The skew limit of the specification keeps 16 cycles for the pipeline from a chirp's close to its read and from the read's end to the release of its half. ``size_change_gap`` runs every frame at that limit. That a chirp start before the read of the chirp two before it has ended always overflows is tested only 96 cycles past ``2T - A - F`` (``skew_outside``) and not at the edge. A short last chirp at a change of ``N``, and a chirp closed only by the timeout or the next chirp start at a frame boundary, have no top-level test.
 - The tile buffer keeps its own output queue instead of ``sgr_fifo``, because its flush drops every queued beat of an aborted tile in one cycle.
 - A packed 1R1W array writes one cycle after its port and forwards a read of that word itself. It relies on the other words of a macro row reading back unchanged while one word of the row is written. The macro models do so, and the real macros are not modelled there.
@@ -83,3 +83,9 @@ Weaknesses found by review or reading
 - Verilator gate-level runs take a copy of the ASAP7 sequential cells whose flops update with nonblocking writes, because Verilator writes the state of the platform's UDPs with blocking writes and RTL beside a netlist could read a flop's new value in the edge that sets it. The copy keeps RTL and netlist flops free of races only while the netlist's clock reaches its flops through combinational cells, with no clock gate or divider, which holds for every netlist of ``make synth`` so far. It also does not model the release of reset while set is held on the asynchronous flop cell, a case that synthesis does not produce because it ties one of the two. ``make gates_reset`` still uses the platform's models, because it checks their handling of X, so a macro model inside a netlist could still see a flop's new value there.
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.
 - In ``e2e_small`` bits 23 and 24 of the noise estimate are equal in every beat out of the detection list, so a detection-list netlist with ``out_o[40]`` fed from bit 41 passes it, as gates and side by side. The detection list's own gate-level testbench catches that fault.
+- The rotation rule of a DDM band table admits masks that share most of their bands with a rotation. At ``M = 16`` empty bands {3, 7, 11, 14} pass, but their rotation by 4 shares two bands, and a weak target gets nearly periodic empty-band sums. The ambiguity flag marked the case in the model. A mask such as {0, 1, 3, 7} overlaps each of its rotations in at most one band.
+- In the reference model, a DDM frame at the full profile with the TDM figure's scaling (range 0x1FF, Doppler 0x7F, power shift 4) does not detect the weaker of two targets 60 dB apart, because each of twelve transmitters gets a twelfth of the ADC range. ``model_figures_ddm`` passes with range scaling 0xFF and Doppler scaling 0x0F. No RTL run has measured it.
+- On the ``ddm_fast_target`` stimulus the model's compressed DDM Doppler cube is 61.9 dB below the strongest cell against float64, short of the 70 dB of the requirements. No test checks the compressed DDM accuracy yet.
+- A DDM band of 16 cannot be written in the 4-bit ``tx_band`` field, so the rule that every band lies below ``M`` is tested at ``M`` = 4 and 8 only.
+- The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``), and the plane-buffer ECC test ties off the second compute write port that DDM result writes use, so a double error in a second-port write has no test. ``sgr_doppler_compute.sv`` holds 612 lines of logic, past the 600 at which a file is split.
+- The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. None has been timed.

@@ -25,6 +25,8 @@ Shangrao-RSP is the signal-processing block of a 4D imaging radar, written in Sy
 - Staged profiles with a commit bit, double-banked coefficient tables, and region registers checked at every frame start.
 - Block-floating-point cube compression per frame (profile bit `compress`): 16 virtual channels in one 32-byte block with a shared 4-bit exponent and 7-bit mantissas, half the cube's DRAM bytes, with block staging in the cube writer and the codec at every DRAM crossing. Compressed and raw frames may overlap. It lowers the one-bin dynamic range (51 dB against 64 dB raw at the full profile) and the range-Doppler rms error (81.3 dB against 97.8 dB below the strongest cell) and meets every target of the requirements. It came with release 1.1.
 
+Doppler-division MIMO (profile field `mimo`) is built in every unit it touches and tested unit by unit against the reference model. Its top-level tests have not yet run on the merged RTL and run from `make regress`, so the mode is not part of a release yet and `ID` still reads release 1.1.
+
 What is not built yet is listed in Known issues, under Features not built.
 
 ## Layout
@@ -76,7 +78,7 @@ Only figures that a make target measured are listed.
 | range FFT scaling patterns of the used stages at N = 128, 256, 512 and 1024 | every pattern, bit-true against the reference model | all 1,920 patterns bit-true with their overflow flags, one 4-channel chirp each at full rate in the `rx4` build | `make test` (dv/unit/range_fft/range_fft_scale_patterns.f) |
 | 128 x 192 Doppler plane with fill and write-back | about 6,144 cycles | 6,144.3 cycles | `make test` (dv/unit/doppler/doppler_rate.f) |
 | angle engine, detections back to back | 512 cycles each | 512.0 cycles | `make test` (dv/unit/angle/angle_rate.f) |
-| CFAR with every test on, Td = Tr = 16, L = 256 | at least one cell per 8 cycles | 5.16 cycles per cell | `make test` (dv/unit/cfar/cfar_modes.f) |
+| CFAR with every test on, Td = Tr = 16, L = 256 | at least one cell per 8 cycles | 6.30 cycles per cell, first cell in to the frame's end token out; DDM rows of 8, 16 and 64 cells 7.86, 7.33 and 6.68 | `make test` (dv/unit/cfar/cfar_modes.f, cfar_ddm.f) |
 | RTL against the reference model, N = 128, L = 32, three frames | bit-true | bit-true on every stage | `make test` (dv/top/e2e_small.f and the other top-level tests) |
 | compressed frames against the reference model, N = 128, L = 32, default, rx4 and rx8 builds, and compressed frames alternating with raw ones while the previous frame is in the angle engine | bit-true | bit-true on every stage, cube and Doppler cube compared block by block | `make test` (dv/top/e2e_compress.f, e2e_compress_rx4.f, e2e_compress_rx8.f, compress_alternate.f) |
 | compressed 384-chirp frames at full chirp timing, N = 512 | latency within 15 ms, 80% plane reads and 70% cube writes useful | latency 2.3 ms, 83.7% plane reads and 89.9% cube writes useful at worst | `make test` (dv/top/chirp_timing_compress.f) |
@@ -108,12 +110,12 @@ Only figures that a make target measured are listed.
 | layout to the end of routing, detection list | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 360 MHz | routed with 0 DRC violations and extracted parasitics: WC setup +1,057.2 ps, WC hold +101.5 ps, BC setup +1,548.1 ps, BC hold +6.5 ps, no failing endpoint (TNS 0); 8,208 logic cells and 6 macros, 1,085.0 um2 of logic and 20,321.9 um2 of macros on a 230 x 230 um core, 40.4% utilization; 60.2 min of stages on three cores | `make pnr PNR_TOPS=sgr_det_list` |
 | layout to the end of routing, point-cloud writer | as above | routed with 0 DRC violations and extracted parasitics: WC setup +609.3 ps, WC hold +45.2 ps, BC setup +950.5 ps, BC hold +36.7 ps, no failing endpoint (TNS 0); 27,119 logic cells, 3,836.3 um2 on a 96 x 95 um core, 42.1% utilization; 60.8 min of stages on three cores | `make pnr PNR_TOPS=sgr_pcloud` |
 | layout to the end of routing, memory port | as above | routed with 0 DRC violations and extracted parasitics: WC setup +520.8 ps, WC hold +42.3 ps, BC setup +830.4 ps, BC hold +28.2 ps, no failing endpoint (TNS 0); 28,011 logic cells, 3,826.7 um2 on a 91 x 91 um core, 45.9% utilization; 52.6 min of stages on three cores (a first run was killed when the machine ran out of memory) | `make pnr PNR_TOPS=sgr_mem_port` |
-| layout to the end of routing, cube writer | as above | missed. Latest run, with the tile-buffer macros clocked four to a leaf buffer: after clock-tree synthesis WC setup -3,623.9 ps on 1,075 endpoints, which timing repair did not move past -3,364.5 ps in 1,240 iterations, so the run was restarted from placement with that repair and the one after global routing skipped; after global routing (estimated parasitics) WC setup -1,983.7 ps and hold -1,035.9 ps, BC setup -740.2 ps and hold -1,073.1 ps, TNS -693 ns; 60,916 cells; detailed routing stopped for memory (14 GB at its first iteration beside the control run). An earlier run with the flow's clock-tree options: after clock-tree synthesis WC setup -2,689.6 ps and hold -2,382 ps, with the 64 macros on one leaf buffer. Placement alone (ideal clocks) gives -1,848.5 ps from long nets between each tile bank's address register and its eight macros on a 535 um die (Known issues) | `make pnr PNR_TOPS=sgr_cube_writer` |
-| layout to the end of routing, control | as above | missed on hold. Third run, routed with 0 DRC violations and extracted parasitics: WC setup +526.0 ps and BC setup +840.5 ps with no failing endpoint, WC hold -156.8 ps on 1,677 endpoints (TNS -93.4 ns), BC hold -50.0 ps on 700 (TNS -8.3 ns); 29,812 logic cells and 14 macros, 3,896.9 um2 of logic and 3,511.2 um2 of macros on a 132 x 132 um core, 42.7% utilization; 64.5 min of stages on three cores. The first run stopped in the power grid (PDN-0233, narrow macros between M5 stripes, fixed by stripes at half pitch), the second in hold repair after clock-tree synthesis (6,309 buffers and the buffer limit reached at -135.1 ps), so the routed run skipped hold repair. The failing paths run from input ports, whose minimum delay of 139 ps does not cover the clock latency at the capturing flops (Known issues) | `make pnr PNR_TOPS=sgr_ctrl` |
+| layout to the end of routing, cube writer | as above | missed on the release 1.0 RTL, and the RTL with per-macro tile-buffer registers (54,717 cells, `make floorplan` +678.0 ps) not laid out yet. Latest run, with the tile-buffer macros clocked four to a leaf buffer: after clock-tree synthesis WC setup -3,623.9 ps on 1,075 endpoints, which timing repair did not move past -3,364.5 ps in 1,240 iterations, so the run was restarted from placement with that repair and the one after global routing skipped; after global routing (estimated parasitics) WC setup -1,983.7 ps and hold -1,035.9 ps, BC setup -740.2 ps and hold -1,073.1 ps, TNS -693 ns; 60,916 cells; detailed routing stopped for memory (14 GB at its first iteration beside the control run). An earlier run with the flow's clock-tree options: after clock-tree synthesis WC setup -2,689.6 ps and hold -2,382 ps, with the 64 macros on one leaf buffer. Placement alone (ideal clocks) gives -1,848.5 ps from long nets between each tile bank's address register and its eight macros on a 535 um die (Known issues) | `make pnr PNR_TOPS=sgr_cube_writer` |
+| layout to the end of routing, control | as above | met on the release 1.1 RTL (before the DDM profile check), with the inputs a unit takes from other units' flops timed from one of its own register clock pins: routed with 0 DRC violations and extracted parasitics, WC setup +279.1 ps, WC hold +51.2 ps, BC setup +687.9 ps, BC hold +18.1 ps, no failing endpoint (TNS 0); 32,410 logic cells and 14 macros, 4,226.8 um2 of logic and 3,511.2 um2 of macros on a 134 x 134 um core, 43.1% utilization; hold repair after clock-tree synthesis 408 buffers; 73.7 min of stages on three cores, 12.1 GB peak. The earlier run without that constraint missed WC hold by 156.8 ps on 1,677 endpoints | `make pnr PNR_TOPS=sgr_ctrl` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 105 rows: 93 killed, 10 proved equivalent in `make formal`, 2 waived; the codec has 4 rows, all killed | `make ci` (`make mutants-ci`) |
-| CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not met: 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
+| CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not measured on the tree with the DDM unit tests. On eight cores its `.ci/run` passed lint, test (210 passed), elab and formal (729 s), and its mutant step passed once the table followed the merged lines (`make mutants-ci`: 93 killed, 10 proved, 2 waived of 105 rows). Last timed: not met, 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
 Every figure above comes from the release 1.0 RTL or, where it says so, the RTL with compression, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. Everything not measured is listed in Known issues.
