@@ -1327,7 +1327,7 @@ def check_ddm_chain():
     azimuth = [a.peaks[0].azimuth for (r, j), a in cells.items() if (r, j) == (30, 5)][0]
     expect(abs(azimuth - 6 * 256) < 64, f"azimuth of the first target {azimuth}")
 
-    # cube bytes at the contract's offsets, from the natural-order transform
+    # cube bytes at the specification's offsets, from the natural-order transform
     nat_re, nat_im, _ = stages.doppler(*result.range_cube, 5, profile.doppler_scale, tables.doppler_window[0])
     data = result.doppler_cube_bytes()
     plane = 32 * 4 * 4
@@ -1343,7 +1343,7 @@ def check_ddm_chain():
         expect(int(sample[0][0]) == result.range_bins[0][c, x, r], f"range cube sample ({r}, {c}, {x})")
     expect(len(result.power_bytes()) == 128 * 8 * 4, "power map bytes")
 
-    # angle from the snapshot read at the contract's address
+    # angle from the snapshot read at the specification's address
     det = result.detections[0]
     offset, length = stages.snapshot_offset(profile, build, det.range_bin, det.doppler_bin)
     expect(length == m * x_count * 4, "snapshot length")
