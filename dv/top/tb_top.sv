@@ -468,7 +468,9 @@ module tb_top;
   int unsigned w_bursts = 0;
   int unsigned b_received = 0;
   int unsigned sync_edges = 0;  // rising edges since rst_ni rose
-  logic [AXI_ID_W-1:0] aw_order[$];  // AWIDs of bursts whose data has not finished
+  // AWIDs of bursts whose data has not finished, taken when AWVALID first rises: W may run
+  // ahead of AWREADY, so a burst's data can finish before its address is accepted
+  logic [AXI_ID_W-1:0] aw_order[$];
   always @(posedge clk) begin
     sync_edges = rst_n ? sync_edges + 1 : 0;
     if (sync_edges > 2) begin
@@ -488,12 +490,12 @@ module tb_top;
         fail($sformatf("W valid before its AWVALID (AWVALID %b AWREADY %b WREADY %b)", awvalid,
                        awready, wready));
       end
-      if (awvalid && !aw_waiting) aw_presented++;
-      aw_waiting = awvalid && !awready;
-      if (awvalid && awready) begin
-        aw_accepted++;
+      if (awvalid && !aw_waiting) begin
+        aw_presented++;
         aw_order.push_back(awid);
       end
+      aw_waiting = awvalid && !awready;
+      if (awvalid && awready) aw_accepted++;
       if (wvalid && wready && awid_of_w() != AXI_ID_W'(WR_PCLOUD) && wstrb !== '1) begin
         fail($sformatf("partial WSTRB %h outside ring writes", wstrb));
       end
