@@ -646,8 +646,8 @@ Registers are 32 bits at word-aligned byte addresses. An access to an unmapped a
    * - 0x000
      - ``ID``
      - RO
-     - 0x53520101
-     - [7:0] ``MINOR`` (release minor number), [15:8] ``MAJOR`` (release major number), [31:16] ``BLOCK`` (block identifier 0x5352, the letters SR), reads release 1.1
+     - 0x53520102
+     - [7:0] ``MINOR`` (release minor number), [15:8] ``MAJOR`` (release major number), [31:16] ``BLOCK`` (block identifier 0x5352, the letters SR), reads release 1.2
    * - 0x004
      - ``BUILD``
      - RO

@@ -139,7 +139,7 @@ module sgr_ctrl_apb
 
   localparam logic [15:0] ID_BLOCK = 16'h5352;  // SR
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, RELEASE_MAJOR, RELEASE_MINOR};
   localparam logic [31:0] BUILD_VALUE = {
     4'd0, 4'(NUM_TX), 4'd0, 4'($clog2(LIST_DEPTH)), 4'd0, 4'($clog2(RANGE_MAX)), 3'd0, 5'(NUM_RX)

@@ -78,7 +78,7 @@ def region(name, offset, doc):
 
 # RELEASE
 ID_BLOCK = 0x5352
-RELEASE = (1, 1)  # major, minor
+RELEASE = (1, 2)  # major, minor
 
 REGISTERS = [
     Reg("ID", 0x000, "RO", (ID_BLOCK << 16) | (RELEASE[0] << 8) | RELEASE[1],

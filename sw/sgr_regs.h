@@ -291,7 +291,7 @@
 /* Values of ID */
 #define SGR_ID_BLOCK_VALUE         0x5352u
 #define SGR_RELEASE_MAJOR          1u
-#define SGR_RELEASE_MINOR          1u
+#define SGR_RELEASE_MINOR          2u
 
 /* Slot states in STATUS */
 #define SGR_SLOT_FREE              0u

@@ -5,7 +5,7 @@ module tb_gates_reset;
 
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned AFTER_CYCLES = 400;
-  localparam logic [31:0] ID_VALUE = 32'h5352_0101;
+  localparam logic [31:0] ID_VALUE = 32'h5352_0102;
   localparam logic [APB_ADDR_W-1:0] ID_ADDR = 'h000;
   localparam logic [APB_ADDR_W-1:0] STATUS_ADDR = 'h00C;
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS_ADDR = 'h010;

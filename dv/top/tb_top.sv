@@ -36,7 +36,7 @@ module tb_top;
   localparam logic [15:0] TABLE_CALIBRATION = 16'h6800;
   localparam logic [15:0] TABLE_CHANNEL_MAP = 16'h7000;
 
-  localparam logic [31:0] ID_VALUE = {16'h5352, 8'd1, 8'd1};  // release 1.1
+  localparam logic [31:0] ID_VALUE = {16'h5352, 8'd1, 8'd2};  // release 1.2
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_COMMIT = 32'h2;
   localparam int unsigned IRQ_FRAME_DONE = 0;

@@ -29,7 +29,7 @@ task automatic test_regs();
   next_cycle();
   sample();
   check(pready && !pslverr, "transfer set up in reset not completed");
-  check_eq(prdata, ID_RELEASE_1_1, "ID of a transfer set up in reset");
+  check_eq(prdata, ID_RELEASE, "ID of a transfer set up in reset");
   next_cycle();
   psel    = 1'b0;
   penable = 1'b0;
@@ -90,7 +90,7 @@ task automatic test_regs();
 
   // Reset values
   reset_dut();
-  read_expect(ID, ID_RELEASE_1_1);
+  read_expect(ID, ID_RELEASE);
   read_expect(BUILD, build_value);
   read_expect(CTRL, '0);
   read_expect(STATUS, 32'h1);
@@ -122,7 +122,7 @@ task automatic test_regs();
   check_eq(irq, 1'b0, "irq after reset");
 
   // Byte address bits [1:0] are ignored
-  read_expect(ID + 16'h3, ID_RELEASE_1_1);
+  read_expect(ID + 16'h3, ID_RELEASE);
   write_ok(IRQ_ENABLE + 16'h2, 32'h2);
   read_expect(IRQ_ENABLE, 32'h2);
 

@@ -330,7 +330,7 @@ localparam int unsigned REG_ACCESS[REG_ENTRIES] = '{
 };
 
 localparam logic [31:0] REG_RESET[REG_ENTRIES] = '{
-    32'h53520101,
+    32'h53520102,
     {4'd0, 4'(NUM_TX), 4'd0, 4'($clog2(LIST_DEPTH)), 4'd0, 4'($clog2(RANGE_MAX)), 3'd0, 5'(NUM_RX)},
     32'h00000000,
     32'h00000001,

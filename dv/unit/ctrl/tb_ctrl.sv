@@ -5,7 +5,7 @@ module tb_ctrl;
   localparam int unsigned NUM_STATS = NUM_WR_CLIENTS + NUM_RD_CLIENTS;
   localparam int unsigned PROFILE_WORDS = 13;
   localparam int unsigned RING_MIN = 32 + 2 * LIST_DEPTH * 16;
-  localparam logic [31:0] ID_RELEASE_1_1 = {16'h5352, 8'd1, 8'd1};  // block, major, minor
+  localparam logic [31:0] ID_RELEASE = {16'h5352, 8'd1, 8'd2};  // block, major, minor
 
   // REGISTER MAP
   localparam logic [15:0] ID = 16'h000;
