@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Doppler-division MIMO is built in every unit it touches (control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer), each with DDM unit tests bit-true against the reference model, and the reference model, transceiver model, top-level testbench and 16 top-level DDM tests (``ddm_*`` in ``dv/top``) exist. The top-level DDM tests have not run on the RTL with every unit's DDM path merged, so they run from ``make regress`` and not in CI. Two of them (``ddm_m16``, ``ddm_m4_l32``) ran once on an early merge of the units, before the last Doppler, control and angle changes, and failed: ``ddm_m16`` with three W beats of partial strobes outside ring writes and 59,904 read beats of unwritten memory, ``ddm_m4_l32`` with 14,976 read beats of unwritten memory. These have not been traced. Not done yet: mutant rows and coverage of the new logic, floorplans of the changed units, gate-level runs, ``make release`` at the DDM profile and the DDM chirp-timing figures. ``ID`` still reads release 1.1.
+- Doppler-division MIMO is built in every unit it touches (control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer), each with DDM unit tests bit-true against the reference model, and the reference model, transceiver model, top-level testbench and 16 top-level DDM tests (``ddm_*`` in ``dv/top``) exist. The top-level DDM tests have not run on the RTL with every unit's DDM path merged, so they run from ``make regress`` and not in CI. Two of them (``ddm_m16``, ``ddm_m4_l32``) ran once on an early merge of the units, before the last Doppler, control and angle changes, and failed: ``ddm_m16`` with three W beats of partial strobes outside ring writes and 59,904 read beats of unwritten memory, ``ddm_m4_l32`` with 14,976 read beats of unwritten memory. These have not been traced. Not done yet: coverage of the new logic, floorplans of the changed units, gate-level runs, ``make release`` at the DDM profile and the DDM chirp-timing figures. ``ID`` still reads release 1.1.
 - Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 
@@ -21,7 +21,7 @@ Targets missed or not measured
   - The cube writer misses setup by about 2 ns. Its 64 ``fakeram7_2048x39`` tile-buffer macros spread over a 535 um die, and each tile bank drives its eight macros from one address and control register, so with ideal clocks after placement the worst path is already -1,848.5 ps, most of it in long nets to the macro pins. With the macros clocked four to a leaf buffer (the layout config), clock-tree synthesis gave -3,623.9 ps at WC on 1,075 endpoints, and timing repair did not get past -3,364.5 ps in 1,240 iterations. The run was restarted with that repair and the one after global routing skipped: after global routing WC setup is -1,983.7 ps, WC hold -1,035.9 ps, BC setup -740.2 ps and BC hold -1,073.1 ps (estimated parasitics). Its detailed routing was stopped when it reached 14 GB in its first iteration beside the control run, with the machine out of memory. An earlier run with the flow's clock-tree options hung all 64 macros on one leaf buffer (-2,689.6 ps setup and -2,382 ps hold after clock-tree synthesis). Those runs were on the release 1.0 RTL. The tile buffer now takes the wrapper's per-macro input and read-data registers (``INPUT_REGS``, ``OUTPUT_REGS`` of ``sgr_ram_1p``), which places the enable, address and write data of each macro and its registered read data beside the macro, and its read queue holds five beats. ``make floorplan`` gives +678.0 ps at 54,717 cells on that RTL, an estimate with ideal wires that says nothing of the placement miss. The new RTL has not been laid out. The per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands one cycle later, in a tile that reset has emptied, and one write to an unknown address can land at the first clock edge after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI on two cores has not been timed since the DDM unit tests were added. The last timed run, before the three compression tests moved to ``make regress``, took 86 min 16 s under ``taskset -c 0,1`` (lint 43 s, test 3,524 s, elab 97 s beside formal 759 s, mutants 848 s). The tree with DDM ran ``.ci/run`` on eight cores only: lint, test (210 passed, 0 failed), elab and formal (729 s wall) passed, and the mutant step (634 s wall) failed on row 11, whose table line a merge had moved to the twin assignment in the reset branch. With rows 5 and 11 back on their lines both were killed, and ``make mutants-ci`` ran again on its own (README). The DDM unit tests, the slower eqy proof of mutant row 105 (746 s on one core, as the angle gather now pulls in the band-decision module) and ``model_figures_ddm`` add to that time by an amount not measured.
+- CI on two cores has not been timed since the DDM unit tests were added. The last timed run, before the three compression tests moved to ``make regress``, took 86 min 16 s under ``taskset -c 0,1`` (lint 43 s, test 3,524 s, elab 97 s beside formal 759 s, mutants 848 s). The tree with DDM ran ``.ci/run`` on eight cores only: lint, test (210 passed, 0 failed), elab and formal (729 s wall) passed, and the mutant step (634 s wall) failed on row 11, whose table line a merge had moved to the twin assignment in the reset branch. With rows 5 and 11 back on their lines both were killed, and ``make mutants-ci`` ran again on its own (README). The DDM unit tests, the slower eqy proof of mutant row 105 (746 s on one core, as the angle gather now pulls in the band-decision module) and ``model_figures_ddm`` add to that time by an amount not measured. The nine DDM mutant rows (111 to 119) took 249 CPU s together, 20 to 45 s each, when they ran alone with two jobs on a shared eight-core machine.
 - Compressed frames at ``N = 512`` and ``L = 32`` (``dv/top/chirp_timing_compress.f``) reach 83.8%, 83.7% and 83.7% plane-read useful beats for the three frames, 3.7 points above the 80% target, with 2.3 ms latency and 89.9% of cube-write beats useful. Before the fill took compressed planes two at a time they reached 78.8%, 78.7% and 78.1%. A trace of a one-frame run of the same profile gave 54,781 active cycles without a beat, of which 32,378 were the read latency at the start of the 512 plane fills (58 to 72 cycles each, against 384 beats of data) and 21,893 were gaps between beats from the memory stalls. At the full profile a compressed plane is 1,536 beats, and no release run has measured it.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 - The ``rx4`` build misses the 80% plane-read target at full chirp timing (``N = 512``, 9-cycle beats, 7,200-cycle chirps), with ``compress`` set or clear. ``chirp_timing_compress_rx4`` (``L = 32``) reaches 69.0%, 69.0% and 69.1% for its three frames and ``chirp_timing_compress_rx4_l64`` (``L = 64``) 77.7%, 77.9% and 77.8%, so both are listed as known failures. Both run in ``make regress``, to keep CI within its time. Latency (0.62 ms and 1.35 ms at worst) and cube-write beats (89.7% and 89.9% at worst) meet their targets, and both runs are bit-true with every client's bytes as predicted. The same stimulus without ``compress``, run as a probe and not kept, gives 69.0%, 69.0% and 68.9% at ``L = 32`` and 77.6%, 77.5% and 77.4% at ``L = 64``, so the fill pairing brings compressed planes level with raw ones and the shortfall belongs to the build. A raw plane of this build at ``L = 32`` is 192 beats, the size of a compressed pair, and each such fill pays the memory model's 54 to 70 cycles of read latency at its start besides the stalls, about 86 cycles without a beat per 192 beats of data. The full profile (``L = 128``) has not been run in this build.
@@ -48,7 +48,8 @@ Verification gaps
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
-- Of the 105 mutant rows, 10 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79, 84, 105 and 108 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. Row 109, which reads the staged double-error flag from past the end of its three-cycle delay line, is killed by ``cube_writer_compress_ecc``, whose last frame has its only double error in a staged word that the first block after an idle gap reads. The eqy proof of row 108 takes about 560 s of one core in ``make formal``, the longest proof of the step. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
+- Of the 114 mutant rows, 10 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79, 84, 105 and 108 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. Row 109, which reads the staged double-error flag from past the end of its three-cycle delay line, is killed by ``cube_writer_compress_ecc``, whose last frame has its only double error in a staged word that the first block after an idle gap reads. The eqy proof of row 108 takes about 560 s of one core in ``make formal``, the longest proof of the step. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
+- The nine DDM mutant rows (111 to 119) are each killed by a DDM unit test of ``make test``. Row 115, which lets a second result into a plane-buffer bank that the compute read of the same cycle uses, stops on the plane buffers' ``one_access`` assertion before any data check. A probe built without assertions, not kept, showed ``doppler_ddm`` also failing it on the folded power of frame 2.
 - The top-level tests of ``make coverage_compress`` reach block exponents up to 6 in the cube writer's encoder and up to 8 in the Doppler writer's, with no clip in either. The cube writer stops at 6 because every range FFT output of their scenes lies within -4,128 to 4,063, the range of exponent 6. Exponents 7 to 9 and the clip of the cube writer are reached only by its unit tests, and exponent 9 and the clip of the Doppler writer only by ``doppler_bfp_clip``. ``make coverage_compress`` counts a point hit at either level.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
 - The proofs have wall-clock time limits (300 to 1,800 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The Doppler engine proof, with ``compress`` free per slot, once ran out of its former 600 s in a CI run. Its induction step is one solver call, which took 165 s on a quiet core and did not finish in 600 s with yices, boolector or bitwuzla on a machine at a load of about 14 on eight cores, so its limit is now 1,800 s and it starts first. The last ``make formal`` with ``FORMAL_JOBS=2``, on a machine at a load of about 7, took 718 s wall and 1,414 s of CPU (user and system) with every proof and eqy run in it. Its memory-port tasks took 325 s (read tags 68 s, write completions 63 s, their order 130 s, the two covers 64 s).

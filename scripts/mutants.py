@@ -380,7 +380,15 @@ def read_survivors():
 
 def run(units, ids=None, test=None):
     listed = read_survivors()
-    rows = [row for row in read_table() if (units is None or row["unit"] in units) and
+    table = read_table()
+    if ids is not None:
+        # Ids split by commas or spaces, and an id missing from the table fails the run
+        ids = [number for text in ids for number in text.split(",") if number]
+        missing = sorted(set(ids) - {row["id"] for row in table})
+        if missing:
+            print(f"mutants: no row {', '.join(missing)} in {TABLE.name}")
+            return 1
+    rows = [row for row in table if (units is None or row["unit"] in units) and
             (ids is None or row["id"] in ids)]
     if not rows:
         print("mutants: no row selected")
