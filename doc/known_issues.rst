@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Doppler-division MIMO is built in every unit it touches (control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer), each with DDM unit tests bit-true against the reference model, and the reference model, transceiver model, top-level testbench and 16 top-level DDM tests (``ddm_*`` in ``dv/top``) exist. The top-level DDM tests have not run on the RTL with every unit's DDM path merged, so they run from ``make regress`` and not in CI. Two of them (``ddm_m16``, ``ddm_m4_l32``) ran once on an early merge of the units, before the last Doppler, control and angle changes, and failed: ``ddm_m16`` with three W beats of partial strobes outside ring writes and 59,904 read beats of unwritten memory, ``ddm_m4_l32`` with 14,976 read beats of unwritten memory. These have not been traced. Not done yet: mutant rows and coverage of the new logic, floorplans of the changed units, gate-level runs, ``make release`` at the DDM profile and the DDM chirp-timing figures. ``ID`` still reads release 1.1.
+- Doppler-division MIMO is built in every unit it touches (control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer), each with DDM unit tests bit-true against the reference model, and the reference model, transceiver model, top-level testbench and 16 top-level DDM tests (``ddm_*`` in ``dv/top``) exist. The top-level DDM tests run from ``make regress`` and not in CI. Of them, ``ddm_chirp_timing`` passes on the RTL with every unit's DDM path merged, and so do the two release runs at the DDM profile (``make release``, figures in the README). No result of the others on the merged RTL is recorded here. Two of them (``ddm_m16``, ``ddm_m4_l32``) ran once on an early merge of the units, before the last Doppler, control and angle changes, and failed: ``ddm_m16`` with three W beats of partial strobes outside ring writes and 59,904 read beats of unwritten memory, ``ddm_m4_l32`` with 14,976 read beats of unwritten memory. These have not been traced. Not done yet: mutant rows and coverage of the new logic, floorplans of the changed units, gate-level runs, and a compressed DDM run at full chirp timing in ``make test`` or ``make regress`` (``ddm_chirp_timing`` is raw only, and the compressed DDM timing figures come from ``make release``). ``ID`` still reads release 1.1.
 - Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 
@@ -84,8 +84,8 @@ Weaknesses found by review or reading
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.
 - In ``e2e_small`` bits 23 and 24 of the noise estimate are equal in every beat out of the detection list, so a detection-list netlist with ``out_o[40]`` fed from bit 41 passes it, as gates and side by side. The detection list's own gate-level testbench catches that fault.
 - The rotation rule of a DDM band table admits masks that share most of their bands with a rotation. At ``M = 16`` empty bands {3, 7, 11, 14} pass, but their rotation by 4 shares two bands, and a weak target gets nearly periodic empty-band sums. The ambiguity flag marked the case in the model. A mask such as {0, 1, 3, 7} overlaps each of its rotations in at most one band.
-- In the reference model, a DDM frame at the full profile with the TDM figure's scaling (range 0x1FF, Doppler 0x7F, power shift 4) does not detect the weaker of two targets 60 dB apart, because each of twelve transmitters gets a twelfth of the ADC range. ``model_figures_ddm`` passes with range scaling 0xFF and Doppler scaling 0x0F. No RTL run has measured it.
-- On the ``ddm_fast_target`` stimulus the model's compressed DDM Doppler cube is 61.9 dB below the strongest cell against float64, short of the 70 dB of the requirements. No test checks the compressed DDM accuracy yet.
+- In the reference model, a DDM frame at the full profile with the TDM figure's scaling (range 0x1FF, Doppler 0x7F, power shift 4) does not detect the weaker of two targets 60 dB apart, because each of twelve transmitters gets a twelfth of the ADC range. ``model_figures_ddm`` passes with range scaling 0xFF and Doppler scaling 0x0F at ``L = 128``. The DDM release runs (``L = 256``) use 0xFF, 0x0F and power shift 4, and the RTL detects both targets in every frame. In a probe of the model alone on a scene like theirs, not kept as a test, the TDM scaling (0x1FF, 0xFF, 4) at ``L = 256`` missed the weaker target. Software must therefore pick a lighter scaling schedule for DDM than for TDM.
+- On the ``ddm_fast_target`` stimulus the model's compressed DDM Doppler cube is 61.9 dB below the strongest cell against float64, short of the 70 dB of the requirements. At the DDM profile ``ddm_profile_compress`` (``make release``) measures 72.9 dB on the RTL, 2.9 dB inside the target, against 87.5 dB raw. The margin depends on the scene and the scaling, and no test runs compressed DDM accuracy in ``make test``.
 - A DDM band of 16 cannot be written in the 4-bit ``tx_band`` field, so the rule that every band lies below ``M`` is tested at ``M`` = 4 and 8 only.
 - The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``), and the plane-buffer ECC test ties off the second compute write port that DDM result writes use, so a double error in a second-port write has no test. ``sgr_doppler_compute.sv`` holds 612 lines of logic, past the 600 at which a file is split.
 - The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. None has been timed.

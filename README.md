@@ -25,7 +25,7 @@ Shangrao-RSP is the signal-processing block of a 4D imaging radar, written in Sy
 - Staged profiles with a commit bit, double-banked coefficient tables, and region registers checked at every frame start.
 - Block-floating-point cube compression per frame (profile bit `compress`): 16 virtual channels in one 32-byte block with a shared 4-bit exponent and 7-bit mantissas, half the cube's DRAM bytes, with block staging in the cube writer and the codec at every DRAM crossing. Compressed and raw frames may overlap. It lowers the one-bin dynamic range (51 dB against 64 dB raw at the full profile) and the range-Doppler rms error (81.3 dB against 97.8 dB below the strongest cell) and meets every target of the requirements. It came with release 1.1.
 
-Doppler-division MIMO (profile field `mimo`) is built in every unit it touches and tested unit by unit against the reference model. Its top-level tests have not yet run on the merged RTL and run from `make regress`, so the mode is not part of a release yet and `ID` still reads release 1.1.
+Doppler-division MIMO (profile field `mimo`) is built in every unit it touches and tested unit by unit against the reference model. At the DDM profile (`N = 512`, 256 chirps of 20 us, `M = 16`, twelve transmitters) `make release` meets every target raw and compressed, and `ddm_chirp_timing` passes on the merged RTL. The other top-level DDM tests run from `make regress` and are listed in Known issues, so the mode is not part of a release yet and `ID` still reads release 1.1.
 
 What is not built yet is listed in Known issues, under Features not built.
 
@@ -58,7 +58,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
 | `make dynamic_range` | the one-bin dynamic range of compression: two targets in one range bin through the reference model, compression on and off, the weaker stepped in 1 dB steps at N = 128 and the full profile (outside CI, about 13 minutes of one core) |
 | `make regress` | long tests whose feature and corner case a shorter test of `make test` also reaches, each listed in `dv/regress.txt` with that test (outside CI). It holds `list_overflow_4096`, whose list overflow `ring_overflow_list64` and `error_table_list64` reach at the top level and `det_list` at 4,096 entries, and `slot_wait`, whose late slot release `slot_wait_held_plane` also makes |
-| `make release` | the full-profile runs, raw and compressed, and the worst-case frame of 4,096 far detections (outside CI, about 27 minutes on three cores) |
+| `make release` | the full-profile runs and the DDM-profile runs, raw and compressed, and the worst-case frame of 4,096 far detections (outside CI). The first three took about 27 minutes on three cores. The two DDM runs share their model and took 7.5 minutes wall on two cores, model build included, and about 3.5 minutes of one core each once the model is built. The five together have not been timed |
 | `make synth`, `make pnr` | ASAP7 synthesis and timing, and layout (outside CI); `SGR_TOP`, `SGR_BUILD` and `PNR_TOPS` pick the block |
 | `make floorplan UNITS=...` | per-unit synthesis and pre-placement timing estimate (outside CI) |
 | `make macros` | Yosys count of the RAM macros of a build, per kind |
@@ -102,6 +102,12 @@ Only figures that a make target measured are listed.
 | range-Doppler rms error of the RTL's Doppler cube against float64, full profile | at least 70 dB below the strongest cell | 97.8 dB below in every frame raw, 81.3 dB compressed | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
 | two targets 60 dB apart, full profile, RTL | both detected | both detected in every frame, raw and compressed | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
 | DRAM bytes per frame of each memory-port client, full profile, compressed against raw (same scene, three frames) | half the cube traffic | cube writes 25,165,824 against 50,331,648 bytes (0.500), plane reads 25,165,824 against 50,331,648 (0.500), write-back 25,427,968 against 50,593,792 (0.503, the power rows of 262,144 bytes stay raw), snapshot reads 33,408 against 67,072 (0.498); the point-cloud writer 1,514 against 1,504 (one more detection in three frames); every client of the compressed run exactly as the traffic model predicts | `make release` (dv/top/release/full_profile_compress.f against full_profile.f) |
+| last record after the last chirp, DDM profile (`N = 512`, `L = 256` chirps, `M = 16`, twelve transmitters on bands 0 to 11), three frames | within 15 ms | 1.52 ms worst raw, 1.51 ms compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
+| useful beats, DDM profile | 80% plane reads, 70% cube writes | 88.2% and 89.8% worst raw, 87.2% and 89.8% compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
+| range-Doppler rms error of the RTL's Doppler cube against float64, DDM profile | at least 70 dB below the strongest cell | 87.5 dB below in every frame raw, 72.9 dB compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
+| two targets 60 dB apart, DDM profile, RTL (range scaling 0xFF, Doppler 0x0F, power shift 4) | both detected | both detected within one bin of their true Doppler bins in every frame, raw and compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
+| DRAM bytes per frame of each memory-port client, DDM profile, three frames | as the traffic table predicts, compressed cube traffic half the raw | every client exact raw and compressed; compressed against raw 0.500 for cube writes, plane fills and snapshots, 0.502 for the write-back with its raw power rows, 0.501 for all clients | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
+| DDM frames at full chirp timing, `N = 512`, `L = 128` chirps, `M = 16`, three frames, raw | latency within 15 ms, 80% plane reads and 70% cube writes useful, bytes as the traffic table predicts | 0.84 ms worst, 86.1% plane reads and 89.7% cube writes useful at worst, every client exact | `make regress` (dv/top/ddm_chirp_timing.f) |
 | two targets 60 dB apart, N = 128, RTL | both detected | both detected, SNR 30.7 dB and 33.3 dB | `make test` (dv/top/two_targets_60db.f) |
 | Doppler cube against the clean float64 chain with interfering chirps, reference model | closer with repair on | -58.8 dB on, -45.0 dB off | `make test` (dv/top/interference_repair.f) |
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
@@ -118,7 +124,7 @@ Only figures that a make target measured are listed.
 | CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not measured on the tree with the DDM unit tests. On eight cores its `.ci/run` passed lint, test (210 passed), elab and formal (729 s), and its mutant step passed once the table followed the merged lines (`make mutants-ci`: 93 killed, 10 proved, 2 waived of 105 rows). Last timed: not met, 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-Every figure above comes from the release 1.0 RTL or, where it says so, the RTL with compression, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. Everything not measured is listed in Known issues.
+Every figure above comes from the release 1.0 RTL or, where it says so, the RTL with compression, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. The DDM figures come from the RTL with every unit's DDM path merged. Everything not measured is listed in Known issues.
 
 ## Releases
 
