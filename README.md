@@ -107,7 +107,7 @@ Only figures that a make target measured are listed.
 | range-Doppler rms error of the RTL's Doppler cube against float64, DDM profile | at least 70 dB below the strongest cell | 87.5 dB below in every frame raw, 72.9 dB compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
 | two targets 60 dB apart, DDM profile, RTL (range scaling 0xFF, Doppler 0x0F, power shift 4) | both detected | both detected within one bin of their true Doppler bins in every frame, raw and compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
 | DRAM bytes per frame of each memory-port client, DDM profile, three frames | as the traffic table predicts, compressed cube traffic half the raw | every client exact raw and compressed; compressed against raw 0.500 for cube writes, plane fills and snapshots, 0.502 for the write-back with its raw power rows, 0.501 for all clients | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
-| DDM frames at full chirp timing, `N = 512`, `L = 128` chirps, `M = 16`, three frames, raw | latency within 15 ms, 80% plane reads and 70% cube writes useful, bytes as the traffic table predicts | 0.84 ms worst, 86.1% plane reads and 89.7% cube writes useful at worst, every client exact | `make regress` (dv/top/ddm_chirp_timing.f) |
+| DDM frames at full chirp timing, `N = 512`, `L = 256` chirps, `M = 16`, three frames, raw and compressed | latency within 15 ms, 80% plane reads and 70% cube writes useful, bytes as the traffic table predicts | 1.52 ms worst raw and 1.51 ms compressed, 87.6% and 87.1% plane reads and 89.9% and 89.8% cube writes useful at worst, every client exact in both, compressed against raw 0.501 for all clients | `make test` (dv/top/ddm_chirp_timing.f, ddm_chirp_timing_compress.f) |
 | two targets 60 dB apart, N = 128, RTL | both detected | both detected, SNR 30.7 dB and 33.3 dB | `make test` (dv/top/two_targets_60db.f) |
 | Doppler cube against the clean float64 chain with interfering chirps, reference model | closer with repair on | -58.8 dB on, -45.0 dB off | `make test` (dv/top/interference_repair.f) |
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
