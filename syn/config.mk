@@ -62,6 +62,10 @@ endif
 ifeq ($(SGR_TOP),sgr_cube_writer)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 	-macro_clustering_size 4 -macro_clustering_max_diameter 50
+# One block-staging encoder flop found no legal site within the default
+# 500 x 100 sites (27 x 27 um) of where global placement left it, among the
+# staging macros, so the search reaches 100 x 40 um.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {100 40}
 endif
 
 # POWER GRID
