@@ -15,10 +15,10 @@ Targets missed or not measured
 
 - Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose ``make floorplan`` on the RTL with compression gives +760.0 ps at 23,930 cells.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- Four of the five units under 40,000 cells are laid out to the end of routing with no router DRC violation and no negative slack: the detection list, the point-cloud writer, the memory port and control (README). The cube writer misses:
+- Four units are laid out to the end of routing with no router DRC violation and no negative slack: the detection list, the point-cloud writer, the memory port and control (README). The cube writer misses:
 
   - Control was routed again on the release 1.1 RTL, before the DDM profile check was added to it, with the SDC that times the inputs a unit takes from flops of other units from one of the unit's own register clock pins (``-reference_pin``), so their minimum delay includes the clock tree's latency. Hold repair after clock-tree synthesis then put in 408 buffers, and the routed unit meets setup and hold at both corners (README). The reference pin also moves the maximum input delay by that latency, because OpenSTA keeps one reference per port, which lowered WC setup from +526.0 ps to +279.1 ps. The detection list, point-cloud writer and memory port were laid out with the earlier SDC and have not been run again with this one. The run took 12.1 GB at its peak.
-  - The cube writer misses setup by about 2 ns. Its 64 ``fakeram7_2048x39`` tile-buffer macros spread over a 535 um die, and each tile bank drives its eight macros from one address and control register, so with ideal clocks after placement the worst path is already -1,848.5 ps, most of it in long nets to the macro pins. With the macros clocked four to a leaf buffer (the layout config), clock-tree synthesis gave -3,623.9 ps at WC on 1,075 endpoints, and timing repair did not get past -3,364.5 ps in 1,240 iterations. The run was restarted with that repair and the one after global routing skipped: after global routing WC setup is -1,983.7 ps, WC hold -1,035.9 ps, BC setup -740.2 ps and BC hold -1,073.1 ps (estimated parasitics). Its detailed routing was stopped when it reached 14 GB in its first iteration beside the control run, with the machine out of memory. An earlier run with the flow's clock-tree options hung all 64 macros on one leaf buffer (-2,689.6 ps setup and -2,382 ps hold after clock-tree synthesis). Those runs were on the release 1.0 RTL. The tile buffer now takes the wrapper's per-macro input and read-data registers (``INPUT_REGS``, ``OUTPUT_REGS`` of ``sgr_ram_1p``), which places the enable, address and write data of each macro and its registered read data beside the macro, and its read queue holds five beats. ``make floorplan`` gives +678.0 ps at 54,717 cells on that RTL, an estimate with ideal wires that says nothing of the placement miss. The new RTL has not been laid out. The per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands one cycle later, in a tile that reset has emptied, and one write to an unknown address can land at the first clock edge after power-up.
+  - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Two changes are left. The outputs a unit drives into other units' flops are not yet timed from the unit's own clock pins as its inputs are, and the tile address logic needs a register stage next to each bank's macros. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands one cycle later, in a tile that reset has emptied, and one write to an unknown address can land at the first clock edge after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
 - CI on two cores has not been timed since the DDM unit tests were added. The last timed run, before the three compression tests moved to ``make regress``, took 86 min 16 s under ``taskset -c 0,1`` (lint 43 s, test 3,524 s, elab 97 s beside formal 759 s, mutants 848 s). The tree with DDM ran ``.ci/run`` on eight cores only: lint, test (210 passed, 0 failed), elab and formal (729 s wall) passed, and the mutant step (634 s wall) failed on row 11, whose table line a merge had moved to the twin assignment in the reset branch. With rows 5 and 11 back on their lines both were killed, and ``make mutants-ci`` ran again on its own (README). The DDM unit tests, the slower eqy proof of mutant row 105 (746 s on one core, as the angle gather now pulls in the band-decision module) and ``model_figures_ddm`` add to that time by an amount not measured. The nine DDM mutant rows (111 to 119) took 249 CPU s together, 20 to 45 s each, when they ran alone with two jobs on a shared eight-core machine.

@@ -116,7 +116,7 @@ Only figures that a make target measured are listed.
 | layout to the end of routing, detection list | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 360 MHz | routed with 0 DRC violations and extracted parasitics: WC setup +1,057.2 ps, WC hold +101.5 ps, BC setup +1,548.1 ps, BC hold +6.5 ps, no failing endpoint (TNS 0); 8,208 logic cells and 6 macros, 1,085.0 um2 of logic and 20,321.9 um2 of macros on a 230 x 230 um core, 40.4% utilization; 60.2 min of stages on three cores | `make pnr PNR_TOPS=sgr_det_list` |
 | layout to the end of routing, point-cloud writer | as above | routed with 0 DRC violations and extracted parasitics: WC setup +609.3 ps, WC hold +45.2 ps, BC setup +950.5 ps, BC hold +36.7 ps, no failing endpoint (TNS 0); 27,119 logic cells, 3,836.3 um2 on a 96 x 95 um core, 42.1% utilization; 60.8 min of stages on three cores | `make pnr PNR_TOPS=sgr_pcloud` |
 | layout to the end of routing, memory port | as above | routed with 0 DRC violations and extracted parasitics: WC setup +520.8 ps, WC hold +42.3 ps, BC setup +830.4 ps, BC hold +28.2 ps, no failing endpoint (TNS 0); 28,011 logic cells, 3,826.7 um2 on a 91 x 91 um core, 45.9% utilization; 52.6 min of stages on three cores (a first run was killed when the machine ran out of memory) | `make pnr PNR_TOPS=sgr_mem_port` |
-| layout to the end of routing, cube writer | as above | missed on the release 1.0 RTL, and the RTL with per-macro tile-buffer registers (54,717 cells, `make floorplan` +678.0 ps) not laid out yet. Latest run, with the tile-buffer macros clocked four to a leaf buffer: after clock-tree synthesis WC setup -3,623.9 ps on 1,075 endpoints, which timing repair did not move past -3,364.5 ps in 1,240 iterations, so the run was restarted from placement with that repair and the one after global routing skipped; after global routing (estimated parasitics) WC setup -1,983.7 ps and hold -1,035.9 ps, BC setup -740.2 ps and hold -1,073.1 ps, TNS -693 ns; 60,916 cells; detailed routing stopped for memory (14 GB at its first iteration beside the control run). An earlier run with the flow's clock-tree options: after clock-tree synthesis WC setup -2,689.6 ps and hold -2,382 ps, with the 64 macros on one leaf buffer. Placement alone (ideal clocks) gives -1,848.5 ps from long nets between each tile bank's address register and its eight macros on a 535 um die (Known issues) | `make pnr PNR_TOPS=sgr_cube_writer` |
+| layout to the end of routing, cube writer | as above | missed after three runs (Known issues). Best, on the RTL with per-macro tile-buffer registers (55,915 cells after synthesis, 92 macros, 815 x 815 um die): after placement with ideal clocks WC setup -316.3 ps (TNS -17.3 ns; -1,848.5 ps on the release 1.0 RTL), after clock-tree synthesis -1,741.9 ps on 1,072 endpoints, worst at output ports, repaired to -1,526.4 ps; hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left, so the run ended before global routing; 33 min of stages on five cores, 4.2 GB peak. The release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and detailed routing stopped for memory | `make pnr PNR_TOPS=sgr_cube_writer` |
 | layout to the end of routing, control | as above | met on the release 1.1 RTL (before the DDM profile check), with the inputs a unit takes from other units' flops timed from one of its own register clock pins: routed with 0 DRC violations and extracted parasitics, WC setup +279.1 ps, WC hold +51.2 ps, BC setup +687.9 ps, BC hold +18.1 ps, no failing endpoint (TNS 0); 32,410 logic cells and 14 macros, 4,226.8 um2 of logic and 3,511.2 um2 of macros on a 134 x 134 um core, 43.1% utilization; hold repair after clock-tree synthesis 408 buffers; 73.7 min of stages on three cores, 12.1 GB peak. The earlier run without that constraint missed WC hold by 156.8 ps on 1,677 endpoints | `make pnr PNR_TOPS=sgr_ctrl` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
