@@ -508,7 +508,7 @@ A second reviewer, given only the requirements and the architecture with its DDM
    * - A DDM run lies in the buffer in linear group order, so the permuted result row ``j M + m`` can fall in the bank that compute reads in the same cycle. With ``NUM_RX = 4``, ``L = 128`` and ``M = 8``, plane 1 reads row 40 (bank 0) in the cycle that plane 0 writes bin 3 to row 24 (bank 0). Every build has such profiles, in either FFT output order, and the banks are single port.
      - high
      - An eight-entry result queue and a second compute write port on the plane buffers, so results go into banks that the read is not using and the read never waits.
-     - ``doppler_ddm_rate`` (513.0 cycles per plane against 512), ``doppler_ddm``, ``doppler_ddm_rx4``, ``doppler_ddm_rx8`` and ``doppler_ddm_bfp`` bit-true with the plane-buffer port assertions on. The ECC of second-port writes has no test (known issues).
+     - ``doppler_ddm_rate`` (513.0 cycles per plane against 512), ``doppler_ddm``, ``doppler_ddm_rx4``, ``doppler_ddm_rx8`` and ``doppler_ddm_bfp`` bit-true with the plane-buffer port assertions on. ``doppler_planes_second_ecc`` and ``doppler_planes_second_block_ecc`` inject single and double errors into second-port writes.
    * - The compressed snapshot address was given only in its raw form, which for the last cell of the DDM profile points past the compressed cube.
      - low
      - The specification gives ``r * Pc + j * M * NUM_RX * 2`` beside the raw address.

@@ -43,7 +43,7 @@ Verification gaps
 - ``slot_wait`` runs in ``make regress`` only. CI keeps ``slot_wait_held_plane``, where frame 2 also waits for a slot freed late, but the held burst is the first of the last plane, not the last burst, so CI does not run a slot waiting on a single outstanding write-back burst.
 - Both slots publishing in the Doppler engine in one cycle has no cover point. It was removed with the arbitration it covered, because the writer reports one slot per cycle and so at most one slot is ever behind. The assertion ``one_slot_behind`` and the Doppler engine proof check that instead. The cover modules read internal signals of four units by name.
 - The Doppler unit tests use 2 to 32 planes, below the profile minimum of 128, to keep run time short.
-- The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``, ``F = 8``). The second compute write port of the plane buffers is reached only through the DDM unit tests, and the plane-buffer ECC test (``tb_doppler_planes``) ties it off, so an injection into a second-port write has no test. In the ``NUM_RX = 4`` build at ``L = 32`` a DDM run takes about 55 to 59 cycles per plane against 32 of compute, because a run of 64 beats pays the read latency, and no target covers it.
+- The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``, ``F = 8``). The plane-buffer ECC tests ``doppler_planes_second_ecc`` and ``doppler_planes_second_block_ecc`` write on the second compute port alone and beside the first, inject single and double errors into those writes, single-shot and continuous, and check the data read back, both counts, the uncorrectable address and ``ecc_double``. Their compute writes all go to one buffer, so no test drives the two ports into the same bank number of two buffers in one cycle. A single shot then goes into the first port's word (the older result), a case for which the specification gives no rule. In the ``NUM_RX = 4`` build at ``L = 32`` a DDM run takes about 55 to 59 cycles per plane against 32 of compute, because a run of 64 beats pays the read latency, and no target covers it.
 - ``enable_race`` makes ``ENABLE`` writes at and after a frame's request, and a slot that first reads FREE in the cycle of a frame's first frame-start beat or in the cycle after it, at the top level. A region write landing in the grant cycle after an ``ENABLE`` clear is tested in the control unit test only (``ctrl_request_race``).
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
@@ -88,5 +88,5 @@ Weaknesses found by review or reading
 - In the reference model, a DDM frame at the full profile with the TDM figure's scaling (range 0x1FF, Doppler 0x7F, power shift 4) does not detect the weaker of two targets 60 dB apart, because each of twelve transmitters gets a twelfth of the ADC range. ``model_figures_ddm`` passes with range scaling 0xFF and Doppler scaling 0x0F. No RTL run has measured it.
 - On the ``ddm_fast_target`` stimulus the model's compressed DDM Doppler cube is 61.9 dB below the strongest cell against float64, short of the 70 dB of the requirements. No test checks the compressed DDM accuracy yet.
 - A DDM band of 16 cannot be written in the 4-bit ``tx_band`` field, so the rule that every band lies below ``M`` is tested at ``M`` = 4 and 8 only.
-- The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``), and the plane-buffer ECC test ties off the second compute write port that DDM result writes use, so a double error in a second-port write has no test. ``sgr_doppler_compute.sv`` holds 612 lines of logic, past the 600 at which a file is split.
+- The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``). Errors in second-port writes are injected only in the plane-buffer unit testbench, and no DDM test of the Doppler engine or of the block injects into the plane buffers. ``sgr_doppler_compute.sv`` holds 612 lines of logic, past the 600 at which a file is split.
 - The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. None has been timed.

@@ -98,9 +98,10 @@ module sgr_doppler_planes
   );
 
   // ERROR INJECTION
-  // An armed injection goes into one code word, the compute word ahead of the
-  // fill words, and is spent until armed drops, so a slow disarm does not hit
-  // a second write.
+  // An armed injection goes into one code word, a compute word ahead of the
+  // fill words, and the word in the lower bank where both compute ports write.
+  // It is then spent until armed drops, so a slow disarm does not hit a second
+  // write.
   logic                    spent_q;
   logic                    inject_on;
   code_t                   flip;
@@ -131,6 +132,8 @@ module sgr_doppler_planes
     if (inject_on) begin
       if (ecc_inject_i.continuous) begin
         target = writes;
+      end else if (cmp_wr2_en_i && !(cmp_wr_en_i && cmp_wr_bank_i <= cmp_wr2_bank_i)) begin
+        target[BLOCK_WORDS+1] = 1'b1;
       end else if (cmp_wr_en_i) begin
         target[BLOCK_WORDS] = 1'b1;
       end else if (fill_wr_en_i) begin

@@ -40,6 +40,11 @@ module tb_doppler_planes;
   logic        [         2:0] cmp_wr_bank;
   logic        [ WORD_AW-1:0] cmp_wr_addr;
   word_t                      cmp_wr_data;
+  logic                       cmp_wr2_en;
+  logic        [   BUF_W-1:0] cmp_wr2_buf;
+  logic        [         2:0] cmp_wr2_bank;
+  logic        [ WORD_AW-1:0] cmp_wr2_addr;
+  word_t                      cmp_wr2_data;
   logic                       wb_rd_en;
   logic        [   BUF_W-1:0] wb_rd_buf;
   logic        [         1:0] wb_rd_pair;
@@ -74,11 +79,11 @@ module tb_doppler_planes;
     .cmp_wr_bank_i (cmp_wr_bank),
     .cmp_wr_addr_i (cmp_wr_addr),
     .cmp_wr_data_i (cmp_wr_data),
-    .cmp_wr2_en_i  (1'b0),
-    .cmp_wr2_buf_i ('0),
-    .cmp_wr2_bank_i('0),
-    .cmp_wr2_addr_i('0),
-    .cmp_wr2_data_i('0),
+    .cmp_wr2_en_i  (cmp_wr2_en),
+    .cmp_wr2_buf_i (cmp_wr2_buf),
+    .cmp_wr2_bank_i(cmp_wr2_bank),
+    .cmp_wr2_addr_i(cmp_wr2_addr),
+    .cmp_wr2_data_i(cmp_wr2_data),
     .wb_rd_en_i    (wb_rd_en),
     .wb_rd_buf_i   (wb_rd_buf),
     .wb_rd_pair_i  (wb_rd_pair),
@@ -97,6 +102,7 @@ module tb_doppler_planes;
   int unsigned inject_pct = 3;  // chance per cycle of arming an injection
   int unsigned double_pct = 40;  // share of injections with two bits
   int unsigned block_pct = 0;  // share of fill and write-back beats that are four-word blocks
+  int unsigned second_pct = 0;  // chance per cycle of a write on the second compute port
   int errors = 0;
 
   function automatic int unsigned urand(int unsigned low, int unsigned high);
@@ -123,10 +129,17 @@ module tb_doppler_planes;
   endtask
 
   // SHADOW MEMORY
-  // Every written word keeps its data as written and the bits that the
-  // injection flipped in its code word.
+  // Every written word keeps its data as written, the bits that the
+  // injection flipped in its code word and the port that wrote it.
+  typedef enum int {
+    PORT_FILL,
+    PORT_COMPUTE,
+    PORT_SECOND
+  } port_t;
+
   word_t shadow_data[longint unsigned];
   flip_t shadow_flip[longint unsigned];
+  port_t shadow_port[longint unsigned];
   longint unsigned written[NUM_BUFS][$];
 
   function automatic longint unsigned key(int unsigned buf_idx, int unsigned bank,
@@ -135,12 +148,13 @@ module tb_doppler_planes;
   endfunction
 
   task automatic store(int unsigned buf_idx, int unsigned bank, int unsigned addr, word_t data,
-                       flip_t flip);
+                       flip_t flip, port_t port = PORT_FILL);
     longint unsigned k;
     k = key(buf_idx, bank, addr);
     if (!shadow_data.exists(k)) written[buf_idx].push_back(k);
     shadow_data[k] = data;
     shadow_flip[k] = flip;
+    shadow_port[k] = port;
   endtask
 
   // Expected read result of a word: data, and 0 clean, 1 corrected, 2 double
@@ -182,6 +196,13 @@ module tb_doppler_planes;
   int    double_injected = 0;
   int    reads_total = 0;
   int    addr_checks = 0;
+  int    second_writes = 0;
+  int    second_lone_shots = 0;  // single shots into a second-port write alone
+  int    second_paired_shots = 0;  // single shots into the lower bank of two compute writes
+  int    second_continuous = 0;  // second-port writes flipped by a continuous injection
+  int    second_corrected = 0;  // reads of second-port words, by outcome
+  int    second_double = 0;
+  int    second_addr_checks = 0;
 
   function automatic read_t no_reads();
     read_t r;
@@ -219,10 +240,18 @@ module tb_doppler_planes;
     read_t now;
     flip_t flip;
     bit inject_on;
+    bit cmp_on;
+    bit cmp2_on;
     bit cmp_target;
+    bit cmp2_target;
     bit fill_target;
     int unsigned rd_bank;
     int unsigned wr_bank;
+    int unsigned wr2_bank;
+    int unsigned wr_addr;
+    int unsigned wr2_addr;
+    word_t wr_data;
+    word_t wr2_data;
 
     now = no_reads();
 
@@ -235,6 +264,7 @@ module tb_doppler_planes;
       role_wb = (role_wb + 1) % NUM_BUFS;
       fill_wr_en <= 1'b0;
       cmp_wr_en  <= 1'b0;
+      cmp_wr2_en <= 1'b0;
       cmp_rd_en  <= 1'b0;
       wb_rd_en   <= 1'b0;
       shift_pending(now);
@@ -264,6 +294,7 @@ module tb_doppler_planes;
     // compute read and write in different banks, as the engine does
     cmp_rd_en <= 1'b0;
     cmp_wr_en <= 1'b0;
+    cmp_wr2_en <= 1'b0;
     rd_bank = urand(0, NUM_BANKS - 1);
     wr_bank = (rd_bank + urand(1, NUM_BANKS - 1)) % NUM_BANKS;
     if (written[role_cmp].size() != 0 && chance(80)) begin
@@ -277,19 +308,58 @@ module tb_doppler_planes;
       cmp_rd_addr <= WORD_AW'(k & 64'hffffff);
       expect_read(now, 0, k, role_cmp);
     end
-    cmp_target = 1'b0;
-    if (chance(60)) begin
-      word_t data;
-      int unsigned addr;
-      data = random_word();
-      addr = urand(0, BANK_WORDS - 1);
-      cmp_target = inject_on;
+    cmp_on = chance(60);
+    if (cmp_on) begin
+      wr_data = random_word();
+      wr_addr = urand(0, BANK_WORDS - 1);
+    end
+
+    // second compute write, alone or beside the first, in a third bank
+    cmp2_on = 1'b0;
+    if (second_pct != 0) cmp2_on = chance(second_pct);
+    if (cmp2_on) begin
+      do wr2_bank = urand(0, NUM_BANKS - 1); while (wr2_bank == rd_bank || wr2_bank == wr_bank);
+      wr2_data = random_word();
+      wr2_addr = urand(0, BANK_WORDS - 1);
+    end
+
+    // A single shot goes into a compute word ahead of the fill, and into the
+    // lower bank where both compute ports write.
+    cmp_target  = 1'b0;
+    cmp2_target = 1'b0;
+    if (inject_on && inject_continuous) begin
+      cmp_target  = cmp_on;
+      cmp2_target = cmp2_on;
+    end else if (inject_on) begin
+      if (cmp_on && cmp2_on) begin
+        cmp_target  = (wr_bank < wr2_bank);
+        cmp2_target = !cmp_target;
+        if (cmp2_target) second_paired_shots++;
+      end else if (cmp_on) begin
+        cmp_target = 1'b1;
+      end else if (cmp2_on) begin
+        cmp2_target = 1'b1;
+        second_lone_shots++;
+      end
+    end
+    if (cmp2_on) second_writes++;
+    if (cmp2_on && cmp2_target && inject_continuous) second_continuous++;
+
+    if (cmp_on) begin
       cmp_wr_en   <= 1'b1;
       cmp_wr_buf  <= BUF_W'(role_cmp);
       cmp_wr_bank <= 3'(wr_bank);
-      cmp_wr_addr <= WORD_AW'(addr);
-      cmp_wr_data <= data;
-      store(role_cmp, wr_bank, addr, data, cmp_target ? flip : '0);
+      cmp_wr_addr <= WORD_AW'(wr_addr);
+      cmp_wr_data <= wr_data;
+      store(role_cmp, wr_bank, wr_addr, wr_data, cmp_target ? flip : '0, PORT_COMPUTE);
+    end
+    if (cmp2_on) begin
+      cmp_wr2_en   <= 1'b1;
+      cmp_wr2_buf  <= BUF_W'(role_cmp);
+      cmp_wr2_bank <= 3'(wr2_bank);
+      cmp_wr2_addr <= WORD_AW'(wr2_addr);
+      cmp_wr2_data <= wr2_data;
+      store(role_cmp, wr2_bank, wr2_addr, wr2_data, cmp2_target ? flip : '0, PORT_SECOND);
     end
 
     // fill beat
@@ -303,7 +373,7 @@ module tb_doppler_planes;
       addr = urand(0, BANK_WORDS - 1);
       pair = urand(0, 2);
       data = {random_word(), random_word()};
-      fill_target = inject_on && (inject_continuous || !cmp_target);
+      fill_target = inject_on && (inject_continuous || !(cmp_target || cmp2_target));
       fill_wr_en   <= 1'b1;
       fill_wr_buf  <= BUF_W'(role_fill);
       fill_wr_pair <= 2'(pair);
@@ -329,7 +399,7 @@ module tb_doppler_planes;
               (fill_target && inject_continuous) ? flip : '0);
       end
     end
-    if (cmp_target || fill_target) begin
+    if (cmp_target || cmp2_target || fill_target) begin
       spent = 1'b1;
       injections_expected++;
       if (ecc_inject.two_bits) double_injected++;
@@ -409,6 +479,10 @@ module tb_doppler_planes;
           doubles++;
           want_double[r.buf_idx[w]] = 1'b1;
         end
+        if (shadow_port[r.key[w]] == PORT_SECOND) begin
+          if (r.result[w] == 1) second_corrected++;
+          if (r.result[w] == 2) second_double++;
+        end
       end
     end
     if (ecc_double !== want_double) begin
@@ -427,6 +501,7 @@ module tb_doppler_planes;
           2'(r.buf_idx[w]), 3'((r.key[w] >> 24) & 64'hff), 15'(r.key[w] & 64'hffffff)
         };
         addr_checks++;
+        if (shadow_port[r.key[w]] == PORT_SECOND) second_addr_checks++;
         if (ecc_event.addr !== want_addr) begin
           fail($sformatf("uncorrectable address %h, want %h (word %0d)", ecc_event.addr,
                          want_addr, w));
@@ -451,6 +526,7 @@ module tb_doppler_planes;
     void'($value$plusargs("inject_pct=%d", inject_pct));
     void'($value$plusargs("double_pct=%d", double_pct));
     void'($value$plusargs("block_pct=%d", block_pct));
+    void'($value$plusargs("second_pct=%d", second_pct));
     void'($urandom(seed));
 
     fill_wr_en = 1'b0;
@@ -458,6 +534,7 @@ module tb_doppler_planes;
     wb_rd_block = 1'b0;
     cmp_rd_en  = 1'b0;
     cmp_wr_en  = 1'b0;
+    cmp_wr2_en = 1'b0;
     wb_rd_en   = 1'b0;
     ecc_inject = '0;
     for (int k = 0; k < 3; k++) pending[k] = no_reads();
@@ -489,6 +566,7 @@ module tb_doppler_planes;
       fill_wr_en <= 1'b0;
       cmp_rd_en  <= 1'b0;
       cmp_wr_en  <= 1'b0;
+      cmp_wr2_en <= 1'b0;
       wb_rd_en   <= 1'b0;
       ecc_inject <= '0;
       shift_pending(no_reads());
@@ -503,6 +581,18 @@ module tb_doppler_planes;
     if (corrected_seen != corrected_total) fail("corrected count differs");
     if (double_seen != double_total) fail("uncorrectable count differs");
     if (corrected_total == 0 || double_total == 0) fail("no corrected or no uncorrectable read");
+    if (second_pct != 0) begin
+      $display("second port: %0d writes, %0d lone and %0d paired single shots, %0d continuous",
+               second_writes, second_lone_shots, second_paired_shots, second_continuous);
+      $display("second port: %0d corrected and %0d uncorrectable reads, %0d addresses checked",
+               second_corrected, second_double, second_addr_checks);
+      if (second_lone_shots == 0 || second_paired_shots == 0 || second_continuous == 0) begin
+        fail("a second-port injection case was not reached");
+      end
+      if (second_corrected == 0 || second_double == 0 || second_addr_checks == 0) begin
+        fail("no corrected, uncorrectable or logged read of a second-port word");
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
