@@ -1580,6 +1580,10 @@ module tb_top;
       "ddm_alternate": run_ddm_alternate();
       "ddm_refused": run_ddm_refused();
       "ddm_stream_faults": run_ddm_stream_faults();
+      "ddm_profiles": run_ddm_profiles(1'b0);
+      "ddm_list_overflow": run_ddm_profiles(1'b1);
+      "ddm_cfar_edges": run_ddm_cfar_edges();
+      "ddm_reset_doppler": run_ddm_reset_doppler();
       default: run_feature_scenario(scenario);
     endcase
 

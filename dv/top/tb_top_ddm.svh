@@ -259,3 +259,206 @@
     send_frame(1);
     finish(2, 1);
   endtask
+
+  // THREE PROFILES IN ONE RUN
+  // M = 16 at L = 128, M = 8 at L = 64 and M = 4 at L = 32, all at N = 128. Frame 1 takes every
+  // table from bank 1, and bank 0 is written again for frame 2 once frame 0 is done, so each
+  // request gets a tables mark. With every_cell all CFAR tests are off, so every cell is a
+  // detection and each frame has N * F = 1,024 of them. +compress compresses all three.
+  localparam logic [NUM_TX-1:0] DDM_M8_TX = 12'hb69;  // 0, 3, 5, 6, 8, 9, 11, band 5 empty
+  localparam logic [47:0] DDM_M8_BANDS = 48'h2573_5160_0554;
+  localparam logic [NUM_TX-1:0] DDM_M4_TX = 12'h482;  // 1, 7, 10, band 1 empty
+  localparam logic [47:0] DDM_M4_BANDS = 48'h1301_0101_0121;
+  localparam int unsigned DDM_PROFILES = 3;
+
+  function automatic void stage_ddm_profile(int frame, bit compress, bit every_cell);
+    case (frame)
+      0: stage_ddm(7, 7, 4, DDM_ALL_TX, 48'hba98_7654_3210);
+      1: begin
+        stage_ddm(7, 6, 3, DDM_M8_TX, DDM_M8_BANDS);
+        staged[8] = 32'hf;
+      end
+      default: stage_ddm(7, 5, 2, DDM_M4_TX, DDM_M4_BANDS);
+    endcase
+    staged[0][PROFILE_COMPRESS_BIT] = compress;
+    if (every_cell) staged[5] = cfar_word(1'b0, 1'b0, 1'b0, 0, 0, 1, 0);
+  endfunction
+
+  task automatic send_marked_frame(int frame);
+    $fwrite(regs_fd, "# tables %0d %0d\n", segment, requests);
+    send_frame(frame);
+  endtask
+
+  task automatic run_ddm_profiles(bit every_cell);
+    bit compress = committed[0][PROFILE_COMPRESS_BIT];
+    logic [31:0] status;
+    program_tables(0, 7, 7);
+    program_tables(1, 7, 6);
+    for (int f = 0; f < DDM_PROFILES; f++) begin
+      if (f == 2) begin
+        wait_frames(1, 2_000_000);
+        program_tables(0, 7, 5);
+      end
+      stage_ddm_profile(f, compress, every_cell);
+      program_profile();
+      send_marked_frame(f);
+    end
+    finish(DDM_PROFILES, 1);
+
+    if (every_cell) begin
+      reg_read(REG_ERR_STATUS, status);
+      $fwrite(events_fd, "err_status %0d %08h\n", segment, status);
+      if (!status[ERR_LIST_OVERFLOW]) begin
+        fail($sformatf("ERR_STATUS %h without list_overflow", status));
+      end
+    end
+  endtask
+
+  // CFAR AT THE RANGE EDGES
+  // Frame 0 has the widest window (Gr 4, Tr 16, GO in Doppler with Gd 2 and Td 4), which needs
+  // F = 16, so it runs M = 8 at L = 128. Frame 1 has the narrowest (Gr 0, Tr 1, SO) at M = 4 and
+  // L = 32 from bank 1. Range and local-peak tests are on in both.
+  task automatic run_ddm_cfar_edges();
+    program_tables(0, 7, 7);
+    program_tables(1, 7, 5);
+
+    stage_ddm(7, 7, 3, DDM_M8_TX, DDM_M8_BANDS);
+    staged[5] = cfar_word(1'b1, 1'b1, 1'b1, 1, 2, 4, 4);
+    staged[6] = 32'd16 | 32'd24 << 8;
+    staged[7] = 32'd200 | 32'd1024 << 16;
+    program_profile();
+    send_frame(0);
+
+    stage_ddm(7, 5, 2, DDM_M4_TX, DDM_M4_BANDS);
+    staged[5] = cfar_word(1'b1, 1'b1, 1'b1, 2, 1, 2, 0);
+    staged[6] = 32'd1 | 32'd2 << 8;
+    staged[7] = 32'd800 | 32'd768 << 16;
+    staged[8] = 32'hf;
+    program_profile();
+    send_frame(1);
+    finish(2, 1);
+  endtask
+
+  // RESET IN THE DOPPLER PHASE
+  // Block and memory are reset together once half of the frame's write-back bursts have been
+  // issued, half a cycle after a plane-fill beat that is not the last of its burst, while a
+  // Doppler write waits for its B response. Two good frames follow.
+  //
+  // A DDM snapshot can be a 16-beat burst on a 512-byte step, as a fill is. The angle engine reads
+  // only planes below the watermark, which are all written back, while a run is filled whole before
+  // any of it is written back, so a cube read at or above the end of the highest write-back burst
+  // of its slot is a fill and any other cube read is a snapshot.
+  localparam int unsigned DDM_RESET_B_DELAY = 400;  // Doppler B responses held, so some are owed
+
+  bit          ddm_reset_armed = 1'b0;
+  bit          ddm_reset_hit = 1'b0;
+  int unsigned ddm_reset_bursts = 0;  // write-back bursts to pass before the reset
+  addr_t       ddm_write_back_end[2] = '{default: '0};  // end of the highest write-back burst
+  int unsigned ddm_write_back_seen = 0;
+  int unsigned ddm_doppler_aw = 0;  // write-back and power rows
+  int unsigned ddm_doppler_b = 0;
+  int unsigned ddm_fill_left[NUM_AXI_IDS];
+  int unsigned ddm_snapshot_left[NUM_AXI_IDS];
+  int unsigned ddm_fill_bursts = 0;
+  int unsigned ddm_snapshot_bursts = 0;
+  int unsigned reset_ddm_fill_beats = 0;
+  int unsigned reset_ddm_snapshot_beats = 0;
+  int unsigned reset_ddm_b_owed = 0;
+
+  function automatic int unsigned open_beats(int unsigned left[NUM_AXI_IDS]);
+    int unsigned count = 0;
+    for (int t = 0; t < NUM_AXI_IDS; t++) count += left[t];
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_AXI_IDS; t++) begin
+        ddm_fill_left[t] = 0;
+        ddm_snapshot_left[t] = 0;
+      end
+      ddm_doppler_aw = 0;
+      ddm_doppler_b  = 0;
+    end else begin
+      if (awvalid && awready && awid == AXI_ID_W'(WR_CUBE)) begin
+        automatic int slot = cube_slot_of(awaddr);
+        if (slot >= 0) ddm_write_back_end[slot] = CUBE_BASE[slot];
+      end
+      if (awvalid && awready && awid == AXI_ID_W'(WR_DOPPLER)) begin
+        automatic int slot = cube_slot_of(awaddr);
+        automatic addr_t burst_end = awaddr + (addr_t'(awlen) + 1) * 32;
+        ddm_doppler_aw++;
+        if (slot >= 0) begin
+          ddm_write_back_seen++;
+          if (burst_end > ddm_write_back_end[slot]) ddm_write_back_end[slot] = burst_end;
+        end
+      end
+      if (bvalid && bready && bid == AXI_ID_W'(WR_DOPPLER)) ddm_doppler_b++;
+
+      if (arvalid && arready) begin
+        automatic int slot = cube_slot_of(araddr);
+        automatic bit fill = slot >= 0 && araddr >= ddm_write_back_end[slot];
+        ddm_fill_left[arid] = fill ? int'(arlen) + 1 : 0;
+        ddm_snapshot_left[arid] = (slot >= 0 && !fill) ? int'(arlen) + 1 : 0;
+        if (fill) ddm_fill_bursts++;
+        else if (slot >= 0) ddm_snapshot_bursts++;
+      end
+      if (rvalid && rready) begin
+        if (ddm_snapshot_left[rid] != 0) ddm_snapshot_left[rid]--;
+        if (ddm_fill_left[rid] != 0) begin
+          ddm_fill_left[rid]--;
+          if (ddm_reset_armed && ddm_fill_left[rid] != 0 &&
+              ddm_write_back_seen >= ddm_reset_bursts && ddm_doppler_aw != ddm_doppler_b) begin
+            ddm_reset_hit = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge rst_n) begin
+    reset_ddm_fill_beats = open_beats(ddm_fill_left);
+    reset_ddm_snapshot_beats = open_beats(ddm_snapshot_left);
+    reset_ddm_b_owed = ddm_doppler_aw - ddm_doppler_b;
+  end
+
+  task automatic run_ddm_reset_doppler();
+    int unsigned plane = (NUM_RX * (committed[0][PROFILE_COMPRESS_BIT] ? 2 : 4)) <<
+        committed[0][7:4];
+    int unsigned write_back_bursts = (plane << committed[0][3:0]) / 512;
+    longint unsigned limit;
+    if (!committed[PROFILE_MIMO][0]) $fatal(1, "TEST FAILED scenario %s needs +ddm", scenario);
+    ddm_reset_bursts = write_back_bursts / 2;
+    ddm_write_back_seen = 0;
+    ddm_fill_bursts = 0;
+    ddm_snapshot_bursts = 0;
+    u_mem.extra_write_latency[WR_DOPPLER] = DDM_RESET_B_DELAY;
+    ddm_reset_armed = 1'b1;
+    fork
+      send_frame(0);
+      begin
+        limit = cycle + 1_500_000;
+        wait (ddm_reset_hit || cycle >= limit);
+        if (!ddm_reset_hit) begin
+          reset_point_missed("no plane fill in the second half of the write-back");
+        end
+        reset_block(1'b1, 5);
+        ddm_reset_armed = 1'b0;
+        u_mem.extra_write_latency[WR_DOPPLER] = 0;
+      end
+    join
+    if (reset_ddm_fill_beats == 0 || reset_ddm_b_owed == 0) begin
+      reset_point_missed("no plane-fill data or Doppler B response owed at the reset");
+    end
+    note_reset_point("ddm_doppler", $sformatf(
+                     "%0d of %0d write-back bursts issued, %0d Doppler bursts %s, %s",
+                     ddm_write_back_seen, write_back_bursts, reset_ddm_b_owed,
+                     "without B response", $sformatf(
+                     "%0d plane-fill and %0d snapshot beats still to return, %0d fill and %0d %s",
+                     reset_ddm_fill_beats, reset_ddm_snapshot_beats, ddm_fill_bursts,
+                     ddm_snapshot_bursts, "snapshot bursts issued")));
+    leave_reset(1'b1);
+    restart_block();
+    send_good_frames(0, 2);
+    finish(2, 1);
+  endtask

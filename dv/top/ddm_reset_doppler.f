@@ -1,0 +1,8 @@
+// plusargs: +out=$BUILD +scenario=ddm_reset_doppler +ddm +ddm_bands=3 +l_log2=6 +doppler_scale=07 +cfar_gd=1 +cfar_td=2 +ambig_shift=4 +tx_enable=b69 +tx_bands=257351600554 +scene=$ROOT/dv/tests/cases/ddm_three_targets.scene
+// post: python3 $ROOT/dv/top/check_e2e.py $BUILD --detect 20:3 --detect 45:-6 --detect 91:0
+--top-module tb_top
+dv/common/sgr_tb_pkg.sv
+dv/common/sgr_axi_mem_model.sv
+dv/common/sgr_apb_host.sv
+dv/common/sgr_xcvr_model.sv
+dv/top/tb_top.sv
