@@ -459,7 +459,7 @@ The Doppler fill was changed to take compressed planes in pairs behind one read 
 Doppler-division MIMO
 ---------------------
 
-A reviewer who saw only the requirements and the plan worked cases through its section on Doppler-division MIMO against the rest of the chain. Three high findings changed the plan, and so did two of its three low points. The unit tests named below pass in ``make test``. The top-level tests run from ``make regress``, and ``ddm_chirp_timing`` among them passes on the merged DDM RTL. So do the two release runs at the DDM profile (``make release``). The state of the other top-level tests is in the known issues.
+A reviewer who saw only the requirements and the plan worked cases through its section on Doppler-division MIMO against the rest of the chain. Three high findings changed the plan, and so did two of its three low points. The unit and top-level tests named below pass in ``make test``, and the two release runs at the DDM profile pass in ``make release``.
 
 .. list-table:: Findings on Doppler-division MIMO
    :header-rows: 1
@@ -480,7 +480,7 @@ A reviewer who saw only the requirements and the plan worked cases through its s
    * - One DDM plane per buffer paid a read latency every plane. At the DDM profile 256 beats compressed gave about 76% useful plane reads, and 512 raw about 82%, or about 77% with snapshot reads sharing R. The plan's fallback, pairs of planes, had no second free buffer when compute sets the pace.
      - high
      - A plane buffer holds eight consecutive planes in DDM, read and written back as one contiguous run. Compute makes one power row per plane, and the watermark moves by eight range bins.
-     - Top-level ``ddm_chirp_timing`` (``L = 128``, raw, 86.1% at worst) and ``make release`` at the DDM profile (``L = 256``, 88.2% raw and 87.2% compressed at worst), with plane-read useful beats measured while the angle engine reads snapshots.
+     - Top-level ``ddm_chirp_timing`` and ``ddm_chirp_timing_compress`` (``L = 256``, 87.6% raw and 87.1% compressed at worst) and ``make release`` at the DDM profile (``L = 256``, 88.2% raw and 87.2% compressed at worst), with plane-read useful beats measured while the angle engine reads snapshots.
    * - The power fold added ``M`` rows that were already shifted and capped to 32 bits, so the sum could need four more bits.
      - low
      - The fold sums before the power shift and the cap.

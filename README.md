@@ -24,8 +24,7 @@ Shangrao-RSP is the signal-processing block of a 4D imaging radar, written in Sy
 - Point-cloud ring with frame headers and wrap-bit pointers, frame-done, frame-dropped and error interrupts.
 - Staged profiles with a commit bit, double-banked coefficient tables, and region registers checked at every frame start.
 - Block-floating-point cube compression per frame (profile bit `compress`): 16 virtual channels in one 32-byte block with a shared 4-bit exponent and 7-bit mantissas, half the cube's DRAM bytes, with block staging in the cube writer and the codec at every DRAM crossing. Compressed and raw frames may overlap. It lowers the one-bin dynamic range (51 dB against 64 dB raw at the full profile) and the range-Doppler rms error (81.3 dB against 97.8 dB below the strongest cell) and meets every target of the requirements. It came with release 1.1.
-
-Doppler-division MIMO (profile field `mimo`) is built in every unit it touches and tested unit by unit against the reference model. At the DDM profile (`N = 512`, 256 chirps of 20 us, `M = 16`, twelve transmitters) `make release` meets every target raw and compressed, and `ddm_chirp_timing` passes on the merged RTL. The other top-level DDM tests run from `make regress` and are listed in Known issues, so the mode is not part of a release yet and `ID` still reads release 1.1.
+- Doppler-division MIMO per frame (profile field `mimo`): every enabled transmitter sends in every chirp with a phase step of its own band, `M` = 4, 8 or 16 bands with at least one left empty, a fold-major Doppler cube and a folded power map of `L / M` cells per range bin, CFAR on those rows, and in the angle engine the empty-band decision that unwraps each detection's Doppler over `L` and flags an ambiguous decision. TDM and DDM frames may overlap, raw or compressed. It came with release 1.2.
 
 What is not built yet is listed in Known issues, under Features not built.
 
@@ -86,6 +85,9 @@ Only figures that a make target measured are listed.
 | one-bin dynamic range, two targets in one range bin, reference model | measured and stated as the mode's cost | compressed 46 dB at N = 128 and 51 dB at the full profile, against 61 dB and 64 dB raw, monotonic over the sweep | `make dynamic_range` |
 | DRAM bytes per frame of each memory-port client, 384-chirp frames at full chirp timing, N = 512, raw and compressed | as the traffic table predicts, compressed cube traffic half the raw | every client exact in both runs; compressed against raw 0.500 for cube writes, plane fills and snapshots, 0.503 for the Doppler write-back with its raw power rows, 0.501 for all clients | `make test` (dv/top/chirp_timing.f, chirp_timing_compress.f) |
 | compressed frames under stress: 35% AXI stalls with reads 200 to 800 cycles late in random order and stream stalls, block and memory reset in the cube writes and in the Doppler phase, compressed to raw and back with new N and L during angle work, L = 256, N = 1024 (rx4), N = RANGE_MAX in the range256 and range512 builds | bit-true, two good frames after each reset | bit-true on every stage in all nine tests, both resets reached as aimed | `make test` (dv/top/compress_backpressure.f, compress_alternate_backpressure.f, compress_reset_cube_write.f, compress_reset_doppler.f, compress_overlap.f, compress_loops256_rx4.f, compress_range1024_rx4.f) and `make regress` (dv/top/compress_range256.f, compress_range512.f) |
+| DDM frames against the reference model, `N = 128`: `M = 16` at `L = 128`, `M = 8` at `L = 64` and `M = 4` at `L = 32`, raw and compressed, in the default, rx4 and rx8 builds | bit-true | bit-true on every stage, with the fold-major Doppler cube and the folded power map | `make test` (dv/top/ddm_m16.f, ddm_m16_compress.f, ddm_m8_l64.f, ddm_m8_l64_compress.f, ddm_m4_l32.f, ddm_m4_l32_compress.f, ddm_m4_l32_rx4.f, ddm_m8_l64_rx8.f, ddm_profiles_rx4.f, ddm_profiles_rx4_compress.f, ddm_profiles_rx8.f, ddm_profiles_rx8_compress.f) |
+| DDM targets faster than the TDM profile's unambiguous speed, `M = 16`, `L = 128` | each at its true Doppler bin, azimuth and elevation against float64 | all three at their true bins (37, -45 and 58), azimuth within 0.6 and elevation within 2.0 (1/256 bin) of float64, Doppler cube 83.2 dB below the strongest cell | `make test` (dv/top/ddm_fast_target.f) |
+| DDM under faults and corner cases: AXI stalls with reads late in random order, reset in the Doppler phase, a nonzero slot and a short chirp, every profile rule refused once, TDM and DDM frames alternating with new `N` and `L` during angle work, disabled transmitters sharing grid cells, two targets in one fold cell, more than `LIST_DEPTH` detections in the list64 build, a CFAR window at the range edges | bit-true, the outcome the specification states, good frames after each fault | all pass, raw and compressed where the test has both | `make test` (dv/top/ddm_backpressure.f, ddm_backpressure_compress.f, ddm_reset_doppler.f, ddm_reset_doppler_compress.f, ddm_stream_faults.f, ddm_refused.f, ddm_alternate.f, ddm_alternate_compress.f, ddm_disabled_tx.f, ddm_shared_fold_cell.f, ddm_list_overflow_list64.f, ddm_cfar_range_edges.f) |
 | profile change while the previous frame is in the angle engine, N 128 to 256 and 256 to 128, L 64 to 32, new table banks and CFAR settings | new frame granted and its cube written during the previous frame's snapshot reads, both bit-true | granted 56 cycles after the first snapshot read both times, overlaps of 539,016 and 399,219 cycles, bit-true on every stage | `make test` (dv/top/profile_overlap.f) |
 | block and memory reset during an APB access, an angle snapshot read and open ring bursts | each reached, the first cycle after each handled, a good frame after each | all three reached (cycles 1,207, 943,218 and 1,920,307), three good frames bit-true | `make test` (dv/top/e2e_reset_traffic.f) |
 | 64 x 16 angle transform energy against its grid under the scaling schedule | within rounding | 146 transforms in four tests, worst 0.097 of the rounding bound, 10 clipped ones skipped | `make test` (dv/unit/angle/angle_random.f, angle_rx4.f, angle_rx8.f, angle_stall.f) |
