@@ -16,7 +16,7 @@ FORMAT_FLAGS := --port_declarations_indentation=indent --formal_parameters_inden
 	--named_port_indentation=indent --named_parameter_indentation=indent --column_limit=100
 
 .PHONY: all ci lint test elab formal elab-formal mutants mutants-ci model regress release synth floorplan pnr \
-	format clean coverage coverage_compress formal_deep dynamic_range
+	format clean coverage coverage_compress coverage_ddm formal_deep dynamic_range
 
 all: ci
 
@@ -67,6 +67,16 @@ coverage_compress:
 	test -s dv/coverage_compress.txt
 	$(MAKE) coverage TESTS="$(shell cat dv/coverage_compress.txt)" COVER_UNITS=$(COMPRESS_UNITS) \
 		COVER_POINTS=$(COMPRESS_POINTS)
+
+# The tests that reach the DDM paths, judged on the units that DDM changed and
+# the DDM cover points of each unit
+DDM_UNITS := ctrl,ingress,cube_writer,doppler,cfar,angle,pcloud
+DDM_POINTS := cover_ddm.ctrl.,cover_ddm.doppler.,cover_ddm.cfar.,cover_ddm.angle.
+
+coverage_ddm:
+	test -s dv/coverage_ddm.txt
+	$(MAKE) coverage TESTS="$(shell cat dv/coverage_ddm.txt)" COVER_UNITS=$(DDM_UNITS) \
+		COVER_POINTS=$(DDM_POINTS)
 
 # OUTSIDE CI
 model:

@@ -50,6 +50,13 @@ Verification gaps
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
 - Of the 105 mutant rows, 10 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79, 84, 105 and 108 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. Row 109, which reads the staged double-error flag from past the end of its three-cycle delay line, is killed by ``cube_writer_compress_ecc``, whose last frame has its only double error in a staged word that the first block after an idle gap reads. The eqy proof of row 108 takes about 560 s of one core in ``make formal``, the longest proof of the step. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The top-level tests of ``make coverage_compress`` reach block exponents up to 6 in the cube writer's encoder and up to 8 in the Doppler writer's, with no clip in either. The cube writer stops at 6 because every range FFT output of their scenes lies within -4,128 to 4,063, the range of exponent 6. Exponents 7 to 9 and the clip of the cube writer are reached only by its unit tests, and exponent 9 and the clip of the Doppler writer only by ``doppler_bfp_clip``. ``make coverage_compress`` counts a point hit at either level.
+- ``make coverage_ddm`` misses the 90% branch target in two units. Its 40 tests (the DDM unit tests and the top-level DDM tests but ``ddm_chirp_timing``) hit all 45 ``cover_ddm`` points and hold the cube writer, Doppler engine, CFAR, angle engine and point-cloud writer above 90%, but control reaches 93.0% of lines and 86.2% of branches and ingress 96.7% and 88.8%. The misses lie in paths that no DDM test drives:
+
+  - In control, register readback and APB table reads (131 branches and 29 lines of ``sgr_ctrl_apb.sv``, 29 branches and a line of the table files), the ECC injection and first-error registers (30 branches, 10 lines), the memory statistics and repair counts (22 branches, 4 lines), and in ``sgr_ctrl_seq.sv`` (25 branches) the back-end events that ``ctrl_ddm`` does not send (frame end, watermark, snapshot and header done) and a frame abort at the top level.
+  - In ingress, stream faults (short, long, lost-TLAST and one-beat chirps, overflow, excess chirps, stray and late beats, ADC saturation) in the top-level models, where only ``ddm_stream_faults`` makes faults (a wrong transmit slot and a chirp cut short) and only in the default build, and the TDM branches of the same paths in the unit testbench (142 branches of ``sgr_ingress_port.sv``, 40 of ``sgr_ingress_frame.sv``, 17 of ``sgr_ingress_write.sv``). ``ingress_ddm_ports`` makes the DDM stream faults on every port of the unit and added 8 branches.
+  - Also in control, the four case items of the rotation rule (4 lines, 8 branches of ``sgr_ctrl_check.sv``), which run in every DDM profile check. Verilator 5.052 does not count a branch of a function whose statements end in ``return``, so they read as missed, as do the DDM branch of the Doppler engine's ``job_beats`` and three branches of the angle peak search's comparison function.
+
+  With the other 32 unit tests of control and ingress added to the data of that run (``scripts/coverage.py --keep``, 288 CPU s), control reaches 98.8% of lines and 95.4% of branches and ingress 97.9% and 90.3%. The DDM branches of the one-beat chirp close in ingress stay unreached in the top-level models.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
 - The proofs have wall-clock time limits (300 to 1,800 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The Doppler engine proof, with ``compress`` free per slot, once ran out of its former 600 s in a CI run. Its induction step is one solver call, which took 165 s on a quiet core and did not finish in 600 s with yices, boolector or bitwuzla on a machine at a load of about 14 on eight cores, so its limit is now 1,800 s and it starts first. The last ``make formal`` with ``FORMAL_JOBS=2``, on a machine at a load of about 7, took 718 s wall and 1,414 s of CPU (user and system) with every proof and eqy run in it. Its memory-port tasks took 325 s (read tags 68 s, write completions 63 s, their order 130 s, the two covers 64 s).
 - Every scaling pattern of the used stages is tested at each range size (128, 256, 512 and 1024 patterns at ``N`` of 128, 256, 512 and 1024), but in the ``rx4`` build only, by ``range_fft_scale_patterns``. Each pattern is one chirp of four channels in a frame of its own, with the two slots taking turns, and the chirps follow one another at full rate with no stalls or resets. Every output beat and the overflow flag are compared bit-true with the reference model, and 992 of the 1,920 chirps clip. In ``make test`` on a loaded 8-core machine the test took 25 to 30 s of CPU besides the ``rx4`` model build it shares with ``range_fft_rx4`` (about 22 s cold), of which the vectors took about 9 s and the simulation of 2.79 million cycles 16 to 20 s. The bits of ``range_scale`` above the used stages are drawn at random for each chirp, and each of them is set in some chirps and clear in others at every size below 1024 points. In a probe of the model alone, not kept as a test, flipping any one used bit of a chirp's pattern changed the output of every chirp (all but 3 of the 40,960 channel transforms at 1024 points). The 8- and 16-channel builds run only the patterns of the other range FFT unit tests: 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points). The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256).

@@ -113,7 +113,8 @@ def cover_hits(path):
 
 def cover_name(fields):
     """Hierarchy from the bound cover instance down, or module and label."""
-    parts = fields.get("h", "").split(".")
+    # Verilator joins a generate block and the label under it with __DOT__.
+    parts = fields.get("h", "").replace("__DOT__", ".").split(".")
     for index, part in enumerate(parts):
         if part.startswith("cover_"):
             return ".".join(parts[index:])

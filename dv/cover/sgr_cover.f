@@ -14,4 +14,5 @@ dv/cover/sgr_cover_bfp_enc.sv
 dv/cover/sgr_cover_bfp_dec.sv
 dv/cover/sgr_cover_staging.sv
 dv/cover/sgr_cover_compress.sv
+dv/cover/sgr_cover_ddm.sv
 dv/cover/sgr_cover_bind.sv

@@ -283,3 +283,111 @@ bind sgr_ctrl sgr_cover_reset #(
   .rst_ni(rst_ni),
   .busy_i(psel_i || frame_start_i)
 );
+
+// DOPPLER-DIVISION MIMO
+bind sgr_ctrl_seq sgr_cover_ddm #(
+  .UNIT("ctrl")
+) cover_ddm (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .ctx_i        (ctx_q),
+  .frame_i      (frame_grant_o),
+  .frame_prof_i (frame_prof_o),
+  .busy_i       ({state_q[1] != SLOT_FREE, state_q[0] != SLOT_FREE}),
+  .newer_i      (newest_q),
+  .shift_i      ('0),
+  .tie_i        (1'b0),
+  .ambiguous_i  (1'b0),
+  .skip_i       (1'b0),
+  .skip_mapped_i(1'b0),
+  .cell_i       (1'b0),
+  .wrap_left_i  (1'b0),
+  .wrap_right_i (1'b0),
+  .wrap_peak_i  (1'b0)
+);
+
+// A buffer holds work of slot s from its fill to the end of its write-back.
+bind sgr_doppler sgr_cover_ddm #(
+  .UNIT("doppler")
+) cover_ddm (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .ctx_i        (ctx_i),
+  .frame_i      (frame_fire),
+  .frame_prof_i (ctx_i[frame_slot_i].prof),
+  .busy_i       ({
+    (buf_state_q[0] != BUF_FREE && desc_q[0].slot)
+        || (buf_state_q[1] != BUF_FREE && desc_q[1].slot)
+        || (buf_state_q[2] != BUF_FREE && desc_q[2].slot),
+    (buf_state_q[0] != BUF_FREE && !desc_q[0].slot)
+        || (buf_state_q[1] != BUF_FREE && !desc_q[1].slot)
+        || (buf_state_q[2] != BUF_FREE && !desc_q[2].slot)
+  }),
+  .newer_i      (frame_slot_q),
+  .shift_i      ('0),
+  .tie_i        (1'b0),
+  .ambiguous_i  (1'b0),
+  .skip_i       (1'b0),
+  .skip_mapped_i(1'b0),
+  .cell_i       (1'b0),
+  .wrap_left_i  (1'b0),
+  .wrap_right_i (1'b0),
+  .wrap_peak_i  (1'b0)
+);
+
+// A cell's window wraps when its training or peak neighbours lie past either end of the row,
+// which is F cells long in a DDM frame.
+bind sgr_cfar sgr_cover_ddm #(
+  .UNIT("cfar")
+) cover_ddm (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .ctx_i        (ctx_i),
+  .frame_i      (prep && prep_row == '0),
+  .frame_prof_i (prof),
+  .busy_i       ({
+    (head_valid && head.slot) || (in_fire && pow_i.slot),
+    (head_valid && !head.slot) || (in_fire && !pow_i.slot)
+  }),
+  .newer_i      (pow_i.slot),
+  .shift_i      ('0),
+  .tie_i        (1'b0),
+  .ambiguous_i  (1'b0),
+  .skip_i       (1'b0),
+  .skip_mapped_i(1'b0),
+  .cell_i       (u_local.emit && ctx_i[u_local.ret_q.ctx_slot].prof.mimo == MIMO_DDM),
+  .wrap_left_i  (ctx_i[u_local.ret_q.ctx_slot].prof.cfar_doppler_en
+      && 10'(u_local.tag_q3.centre) < 10'(u_local.ret_q.guard) + 10'(u_local.ret_q.train)),
+  .wrap_right_i (ctx_i[u_local.ret_q.ctx_slot].prof.cfar_doppler_en
+      && 10'(u_local.tag_q3.centre) + 10'(u_local.ret_q.guard) + 10'(u_local.ret_q.train)
+      > 10'(u_local.ret_q.loop_mask)),
+  .wrap_peak_i  (ctx_i[u_local.ret_q.ctx_slot].prof.cfar_peak_en
+      && (u_local.tag_q3.centre == '0 || u_local.tag_q3.centre == u_local.ret_q.loop_mask))
+);
+
+// A detection is at work from its snapshot buffer to its grid buffer.
+bind sgr_angle sgr_cover_ddm #(
+  .UNIT("angle")
+) cover_ddm (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .ctx_i        (ctx_i),
+  .frame_i      (u_gather.u_bands.push),
+  .frame_prof_i (u_gather.u_bands.prof),
+  .busy_i       ({
+    (u_gather.busy_q[0] && snap_slot[0]) || (u_gather.busy_q[1] && snap_slot[1])
+        || (grid_full[0] && grid_slot[0]) || (grid_full[1] && grid_slot[1]),
+    (u_gather.busy_q[0] && !snap_slot[0]) || (u_gather.busy_q[1] && !snap_slot[1])
+        || (grid_full[0] && !grid_slot[0]) || (grid_full[1] && !grid_slot[1])
+  }),
+  .newer_i      (u_gather.slot_q),
+  .shift_i      (u_gather.u_bands.best_q),
+  .tie_i        (u_gather.u_bands.first_q == u_gather.u_bands.second_q),
+  .ambiguous_i  (rec_valid_o && rec_ready_i && rec_o.kind == TOKEN_ENTRY && rec_o.rec.flags[2]),
+  .skip_i       (u_scatter.active_q && !u_scatter.enabled),
+  .skip_mapped_i(u_scatter.read_valid_q && !u_scatter.read_enabled_q && map_data_i[15]),
+  .cell_i       (1'b0),
+  .wrap_left_i  (1'b0),
+  .wrap_right_i (1'b0),
+  .wrap_peak_i  (1'b0)
+);

@@ -1351,6 +1351,77 @@ module tb_ingress;
     drive_all();
   endtask
 
+  // The stream faults of a DDM frame on each port in turn
+  task automatic run_ddm_ports();
+    frame_plan_t fp;
+    int n;
+    n = n_default;
+    period = n * NUM_RX + 64;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      // A chirp of one beat
+      requests.push_back(ddm_req(7, 3));
+      fp = ddm_plan(3, n);
+      fp.special_port = p;
+      fp.special_chirp = 2;
+      fp.special.beats = 1;
+      put_frame(fp, period);
+
+      // Short chirp with TLAST
+      requests.push_back(ddm_req(7, 3));
+      fp = ddm_plan(3, n);
+      fp.special_port = p;
+      fp.special_chirp = 4;
+      fp.special.beats = n - 40;
+      put_frame(fp, period);
+
+      // Lost TLAST in mid-frame, closed by the next chirp start
+      requests.push_back(ddm_req(7, 3));
+      fp = ddm_plan(3, n);
+      fp.special_port = p;
+      fp.special_chirp = 5;
+      fp.special.beats = n - 10;
+      fp.special.tlast = 1'b0;
+      put_frame(fp, period);
+
+      // Lost TLAST on the last chirp, closed by the timeout
+      requests.push_back(ddm_req(7, 3, 200));
+      fp = ddm_plan(3, n);
+      fp.special_port = p;
+      fp.special_chirp = fp.chirps - 1;
+      fp.special.beats = n - 10;
+      fp.special.tlast = 1'b0;
+      put_frame(fp, period);
+
+      // Long chirp, 7 extra beats before TLAST
+      requests.push_back(ddm_req(7, 3));
+      fp = ddm_plan(3, n);
+      fp.special_port = p;
+      fp.special_chirp = 3;
+      fp.special.beats = n + 7;
+      put_frame(fp, period);
+
+      // Timeout in mid-chirp, the rest of the chirp dropped as long
+      requests.push_back(ddm_req(7, 3, 100));
+      fp = ddm_plan(3, n);
+      fp.special_port = p;
+      fp.special_chirp = 6;
+      fp.special.gap_at = 50;
+      fp.special.gap = 150;
+      put_frame(fp, period + 150);
+    end
+
+    // Excess chirps, then a good frame
+    requests.push_back(ddm_req(7, 3));
+    fp = ddm_plan(3, n);
+    fp.chirps = fp.chirps + 2;
+    put_frame(fp, period);
+    requests.push_back(ddm_req(7, 3));
+    put_frame(ddm_plan(3, n), period);
+
+    drive_all();
+  endtask
+
   // Port skew against the chirp buffer limit 2T - A - F
   task automatic run_skew();
     frame_plan_t fp;
@@ -1552,6 +1623,7 @@ module tb_ingress;
       "ecc": run_ecc();
       "rate": run_rate();
       "ddm": run_ddm();
+      "ddm_ports": run_ddm_ports();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 

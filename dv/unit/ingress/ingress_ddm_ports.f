@@ -1,0 +1,3 @@
+// plusargs: +scenario=ddm_ports
+--top-module tb_ingress
+dv/unit/ingress/tb_ingress.sv

@@ -54,6 +54,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
 | `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` from every test of `make test` and `make regress` (outside CI; `TESTS=` picks a subset). Assertion macro lines, the entries of generated ROM tables and the RAM wrappers' macro-choice functions are excluded, with the reasons in `scripts/coverage.py` |
 | `make coverage_compress` | `make coverage` on the tests of `dv/coverage_compress.txt`, which reach the compressed paths, holding only the changed units and the compression cover points to the target (`COVER_UNITS=` and `COVER_POINTS=` do the same for any subset) |
+| `make coverage_ddm` | `make coverage` on the tests of `dv/coverage_ddm.txt` (the DDM unit tests and the top-level DDM tests but `ddm_chirp_timing`), holding only the seven units that DDM changed and the `cover_ddm` points to the target |
 | `make gates`, `make gates_pair`, `make gates_reset` | a synthesized netlist with the ASAP7 cell models and our macro models: one test in Verilator from random state (a unit netlist runs inside the RTL of the rest of the block, or beside its own RTL with every output compared), and Icarus from X through reset with every control output checked (outside CI; `GATES_NETLIST`, `GATES_TEST`, `SGR_TOP` pick the run, see the gate-level notes in `dv/gates`) |
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
 | `make dynamic_range` | the one-bin dynamic range of compression: two targets in one range bin through the reference model, compression on and off, the weaker stepped in 1 dB steps at N = 128 and the full profile (outside CI, about 13 minutes of one core) |
@@ -114,11 +115,12 @@ Only figures that a make target measured are listed.
 | layout to the end of routing, control | as above | met on the release 1.1 RTL (before the DDM profile check), with the inputs a unit takes from other units' flops timed from one of its own register clock pins: routed with 0 DRC violations and extracted parasitics, WC setup +279.1 ps, WC hold +51.2 ps, BC setup +687.9 ps, BC hold +18.1 ps, no failing endpoint (TNS 0); 32,410 logic cells and 14 macros, 4,226.8 um2 of logic and 3,511.2 um2 of macros on a 134 x 134 um core, 43.1% utilization; hold repair after clock-tree synthesis 408 buffers; 73.7 min of stages on three cores, 12.1 GB peak. The earlier run without that constraint missed WC hold by 156.8 ps on 1,677 endpoints | `make pnr PNR_TOPS=sgr_ctrl` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
+| RTL line and branch coverage of the DDM code, and its DDM cover points | 90% of lines and branches in every unit that DDM changed, every cover point hit | not met for control and ingress: 40 tests (25 DDM unit tests of control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer, and 15 top-level DDM tests) all passing. Lines and branches: control 93.0% and 86.2%, ingress 96.7% and 88.8%, cube writer 98.7% and 94.3%, Doppler engine 98.0% and 95.3%, CFAR 100.0% and 99.6%, angle engine 99.6% and 99.0% (`sgr_angle_bands` 99.4% and 99.0%), point-cloud writer 97.4% and 94.5%. The misses of control and ingress are register, ECC, counter and stream-fault paths that no DDM test drives (Known issues). 45 of 45 DDM cover points hit. 19.7 min wall on two jobs and 2,356 CPU s | `make coverage_ddm` (`dv/coverage_ddm.txt`) |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 105 rows: 93 killed, 10 proved equivalent in `make formal`, 2 waived; the codec has 4 rows, all killed | `make ci` (`make mutants-ci`) |
 | CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not measured on the tree with the DDM unit tests. On eight cores its `.ci/run` passed lint, test (210 passed), elab and formal (729 s), and its mutant step passed once the table followed the merged lines (`make mutants-ci`: 93 killed, 10 proved, 2 waived of 105 rows). Last timed: not met, 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-Every figure above comes from the release 1.0 RTL or, where it says so, the RTL with compression, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. Everything not measured is listed in Known issues.
+Every figure above comes from the release 1.0 RTL or, where it says so, the RTL with compression, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. `make coverage_ddm` ran on the RTL with every unit's DDM path. Everything not measured is listed in Known issues.
 
 ## Releases
 
