@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Doppler-division MIMO is built in every unit it touches (control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer), each with DDM unit tests bit-true against the reference model, and the reference model, transceiver model, top-level testbench and 16 top-level DDM tests (``ddm_*`` in ``dv/top``) exist. The top-level DDM tests have not run on the RTL with every unit's DDM path merged, so they run from ``make regress`` and not in CI. Two of them (``ddm_m16``, ``ddm_m4_l32``) ran once on an early merge of the units, before the last Doppler, control and angle changes, and failed: ``ddm_m16`` with three W beats of partial strobes outside ring writes and 59,904 read beats of unwritten memory, ``ddm_m4_l32`` with 14,976 read beats of unwritten memory. These have not been traced. Not done yet: coverage of the new logic, floorplans of the changed units, gate-level runs, ``make release`` at the DDM profile and the DDM chirp-timing figures. ``ID`` still reads release 1.1.
+- Doppler-division MIMO is part of release 1.2. Its unit tests and 27 top-level tests run in ``make test``, its release runs at the DDM profile pass (README), and its nine mutant rows are killed. Not done for it: ``make gates_pair`` of the angle engine and of the Doppler parts that changed (GATES_PLACEHOLDER), and the points below.
 - Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 
@@ -30,7 +30,7 @@ Targets missed or not measured
 Verification gaps
 -----------------
 
-- Cube compression runs end to end bit-true in ``make test`` and has its release figures (README), so ``ID`` reads release 1.1. Its coverage (``make coverage_compress``) ran on the RTL before the cube writer was split and before the Doppler fill took compressed planes in pairs, and the Doppler whole-engine floorplan before the fill pairing as well. The compressed full-profile figures in the README come from a run with the fill pairing and before the split. The one-bin dynamic range at the full profile (51 dB) comes from the reference model run on the target's range row and its two neighbours only, which gives the same detections while only the Doppler CFAR test is on, as in that profile. The shortcut was checked against the whole chain at ``N = 128`` and not at ``N = 512``, where the whole chain needs about 4 GB a frame. The RTL is checked at one point of the sweep, 42 dB at ``N = 128`` (``one_bin_compress``).
+- Cube compression runs end to end bit-true in ``make test`` and has its release figures (README). It came with release 1.1. Its coverage (``make coverage_compress``) ran on the RTL before the cube writer was split and before the Doppler fill took compressed planes in pairs, and the Doppler whole-engine floorplan before the fill pairing as well. The compressed full-profile figures in the README come from a run with the fill pairing and before the split. The one-bin dynamic range at the full profile (51 dB) comes from the reference model run on the target's range row and its two neighbours only, which gives the same detections while only the Doppler CFAR test is on, as in that profile. The shortcut was checked against the whole chain at ``N = 128`` and not at ``N = 512``, where the whole chain needs about 4 GB a frame. The RTL is checked at one point of the sweep, 42 dB at ``N = 128`` (``one_bin_compress``).
 - The memory-port read-tag proof is bounded. In ``make formal`` it runs to depth 20 with ``abc bmc3`` in 68 s (172 s with ``smtbmc`` and bitwuzla before), and the Doppler client needs 37 steps to hold all 24 of its tags. The port takes at most two tags in three cycles (a request that crosses 4 KiB), so no environment reaches the limit sooner, and the ``tag_limit`` cover reaches it at step 37. ``make formal_deep`` runs the same harness and assertions outside CI to depth 38, which checks steps 0 to 37, and passed in 2,018 s wall and 1,946 CPU s on one core. Its last steps took 2.5 to 3.5 minutes each. It uses ``abc bmc3``, which was faster at depth 20 than ``smtbmc`` with bitwuzla, yices or boolector. States after step 37, such as a client that stays at its limit while its responses return, are not checked. Write completions are bounded at depth 37 and their order per client at depth 14, both on the write side alone. Unbounded proofs did not close. ``abc pdr`` on the read side alone proved 104 of its 118 assertions in 12 minutes and no more in the next 8. k-induction did not finish its step in runs of 2 to 11 minutes, on the read side with its helper invariants (yices at k = 1 and 4, boolector at k = 1) and on the write side with invariants written for the write slots, order queues, B queue and the picked request (yices and bitwuzla, k = 1 and 2). Those write-side invariants are not in the harness. The completion property counts unreported B responses in 6 bits, and the count gains one for each request that crosses 4 KiB, so it holds only for fewer than 64 such requests (about 190 cycles) and must be restated for an unbounded proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
 - The cube writer proofs cut away the tile buffer and tie ``abort_i`` low, so the data in each beat, aborted frames and tile ECC are not proved. The Doppler engine proof runs at ``NUM_RX = 4``, ``L = 32`` and ``N`` of 128 or 256, and cuts away the compute lanes, power unit, plane buffers and writer, so it sees write-back where a plane buffer is handed to the writer. The writer's burst addresses are checked only by the bound checker in the Doppler unit tests.
 - The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 37 for completions per B response, 14 for their order per client).
@@ -92,8 +92,8 @@ Weaknesses found by review or reading
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.
 - In ``e2e_small`` bits 23 and 24 of the noise estimate are equal in every beat out of the detection list, so a detection-list netlist with ``out_o[40]`` fed from bit 41 passes it, as gates and side by side. The detection list's own gate-level testbench catches that fault.
 - The rotation rule of a DDM band table admits masks that share most of their bands with a rotation. At ``M = 16`` empty bands {3, 7, 11, 14} pass, but their rotation by 4 shares two bands, and a weak target gets nearly periodic empty-band sums. The ambiguity flag marked the case in the model. A mask such as {0, 1, 3, 7} overlaps each of its rotations in at most one band.
-- In the reference model, a DDM frame at the full profile with the TDM figure's scaling (range 0x1FF, Doppler 0x7F, power shift 4) does not detect the weaker of two targets 60 dB apart, because each of twelve transmitters gets a twelfth of the ADC range. ``model_figures_ddm`` passes with range scaling 0xFF and Doppler scaling 0x0F. No RTL run has measured it.
-- On the ``ddm_fast_target`` stimulus the model's compressed DDM Doppler cube is 61.9 dB below the strongest cell against float64, short of the 70 dB of the requirements. No test checks the compressed DDM accuracy yet.
+- In the reference model, a DDM frame at the full profile with the TDM figure's scaling (range 0x1FF, Doppler 0x7F, power shift 4) does not detect the weaker of two targets 60 dB apart, because each of twelve transmitters gets a twelfth of the ADC range. ``model_figures_ddm`` passes with range scaling 0xFF and Doppler scaling 0x0F at ``L = 128``. The DDM release runs (``L = 256``) use 0xFF, 0x0F and power shift 4, and the RTL detects both targets in every frame. In a probe of the model alone on a scene like theirs, not kept as a test, the TDM scaling (0x1FF, 0xFF, 4) at ``L = 256`` missed the weaker target. Software must therefore pick a lighter scaling schedule for DDM than for TDM.
+- On the ``ddm_fast_target`` stimulus the model's compressed DDM Doppler cube is 61.9 dB below the strongest cell against float64, short of the 70 dB of the requirements. At the DDM profile ``ddm_profile_compress`` (``make release``) measures 72.9 dB on the RTL, 2.9 dB inside the target, against 87.5 dB raw. The margin depends on the scene and the scaling, and no test runs compressed DDM accuracy in ``make test``.
 - A DDM band of 16 cannot be written in the 4-bit ``tx_band`` field, so the rule that every band lies below ``M`` is tested at ``M`` = 4 and 8 only.
 - The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``). Errors in second-port writes are injected only in the plane-buffer unit testbench, and no DDM test of the Doppler engine or of the block injects into the plane buffers. ``sgr_doppler_compute.sv`` holds 612 lines of logic, past the 600 at which a file is split.
-- The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. None has been timed.
+- The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. They are timed only by the pre-placement estimates of ``make floorplan``, which all meet 360 MHz (README). The band powers grew the angle engine from 179,158 to 254,372 cells.
