@@ -128,7 +128,7 @@ Only figures that a make target measured are listed.
 | CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not measured on the tree with the DDM unit tests. On eight cores its `.ci/run` passed lint, test (210 passed), elab and formal (729 s), and its mutant step passed once the table followed the merged lines (`make mutants-ci`: 93 killed, 10 proved, 2 waived of 105 rows). Last timed: not met, 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-Every figure above comes from the release 1.0 RTL or, where it says so, the RTL with compression, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. The DDM figures come from the RTL with every unit's DDM path merged. Everything not measured is listed in Known issues.
+The figures of `make test` and `make ci` come from the release 1.2 RTL. The others come from the RTL that their row names, or else from the release 1.0 RTL, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. The DDM release runs ran on the release 1.2 RTL before the plane buffers' error-injection fix, which changes only the word that an armed injection goes into. Everything not measured is listed in Known issues.
 
 ## Releases
 
