@@ -17,7 +17,7 @@ Targets missed or not measured
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
 - Four units are laid out to the end of routing with no router DRC violation and no negative slack: the detection list, the point-cloud writer, the memory port and control (README). The cube writer misses:
 
-  - Control was routed again on the release 1.1 RTL, before the DDM profile check was added to it, with the SDC that times the inputs a unit takes from flops of other units from one of the unit's own register clock pins (``-reference_pin``), so their minimum delay includes the clock tree's latency. Hold repair after clock-tree synthesis then put in 408 buffers, and the routed unit meets setup and hold at both corners (README). The reference pin also moves the maximum input delay by that latency, because OpenSTA keeps one reference per port, which lowered WC setup from +526.0 ps to +279.1 ps. The detection list, point-cloud writer and memory port were laid out with the earlier SDC and have not been run again with this one. The run took 12.1 GB at its peak.
+  - Control is routed on the release 1.2 RTL with the SDC that times the inputs a unit takes from flops of other units from one of the unit's own register clock pins (``-reference_pin``), so their minimum delay includes the clock tree's latency. Hold repair after clock-tree synthesis put in 416 buffers, and the routed unit meets setup and hold at both corners (README). The reference pin also moves the maximum input delay by that latency, because OpenSTA keeps one reference per port. The detection list, point-cloud writer and memory port were laid out with the earlier SDC and on earlier RTL, and have not been run again. The control run took 12.4 GB at its peak.
   - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Two changes are left. The outputs a unit drives into other units' flops are not yet timed from the unit's own clock pins as its inputs are, and the tile address logic needs a register stage next to each bank's macros. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands one cycle later, in a tile that reset has emptied, and one write to an unknown address can land at the first clock edge after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
@@ -51,13 +51,7 @@ Verification gaps
 - Of the 114 mutant rows, 10 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79, 84, 105 and 108 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. Row 109, which reads the staged double-error flag from past the end of its three-cycle delay line, is killed by ``cube_writer_compress_ecc``, whose last frame has its only double error in a staged word that the first block after an idle gap reads. The eqy proof of row 108 takes about 560 s of one core in ``make formal``, the longest proof of the step. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The nine DDM mutant rows (111 to 119) are each killed by a DDM unit test of ``make test``. Row 115, which lets a second result into a plane-buffer bank that the compute read of the same cycle uses, stops on the plane buffers' ``one_access`` assertion before any data check. A probe built without assertions, not kept, showed ``doppler_ddm`` also failing it on the folded power of frame 2.
 - The top-level tests of ``make coverage_compress`` reach block exponents up to 6 in the cube writer's encoder and up to 8 in the Doppler writer's, with no clip in either. The cube writer stops at 6 because every range FFT output of their scenes lies within -4,128 to 4,063, the range of exponent 6. Exponents 7 to 9 and the clip of the cube writer are reached only by its unit tests, and exponent 9 and the clip of the Doppler writer only by ``doppler_bfp_clip``. ``make coverage_compress`` counts a point hit at either level.
-- ``make coverage_ddm`` misses the 90% branch target in two units. Its 40 tests (the DDM unit tests and the top-level DDM tests but ``ddm_chirp_timing``) hit all 45 ``cover_ddm`` points and hold the cube writer, Doppler engine, CFAR, angle engine and point-cloud writer above 90%, but control reaches 93.0% of lines and 86.2% of branches and ingress 96.7% and 88.8%. The misses lie in paths that no DDM test drives:
-
-  - In control, register readback and APB table reads (131 branches and 29 lines of ``sgr_ctrl_apb.sv``, 29 branches and a line of the table files), the ECC injection and first-error registers (30 branches, 10 lines), the memory statistics and repair counts (22 branches, 4 lines), and in ``sgr_ctrl_seq.sv`` (25 branches) the back-end events that ``ctrl_ddm`` does not send (frame end, watermark, snapshot and header done) and a frame abort at the top level.
-  - In ingress, stream faults (short, long, lost-TLAST and one-beat chirps, overflow, excess chirps, stray and late beats, ADC saturation) in the top-level models, where only ``ddm_stream_faults`` makes faults (a wrong transmit slot and a chirp cut short) and only in the default build, and the TDM branches of the same paths in the unit testbench (142 branches of ``sgr_ingress_port.sv``, 40 of ``sgr_ingress_frame.sv``, 17 of ``sgr_ingress_write.sv``). ``ingress_ddm_ports`` makes the DDM stream faults on every port of the unit and added 8 branches.
-  - Also in control, the four case items of the rotation rule (4 lines, 8 branches of ``sgr_ctrl_check.sv``), which run in every DDM profile check. Verilator 5.052 does not count a branch of a function whose statements end in ``return``, so they read as missed, as do the DDM branch of the Doppler engine's ``job_beats`` and three branches of the angle peak search's comparison function.
-
-  With the other 32 unit tests of control and ingress added to the data of that run (``scripts/coverage.py --keep``, 288 CPU s), control reaches 98.8% of lines and 95.4% of branches and ingress 97.9% and 90.3%. The DDM branches of the one-beat chirp close in ingress stay unreached in the top-level models.
+- ``make coverage_ddm`` meets its target only with every unit test of control and ingress in its list. The DDM tests alone (40 tests) left control at 86.2% and ingress at 88.8% of branches, in register, ECC, counter and stream-fault paths that no DDM test drives. Verilator 5.052 does not count a branch of a function whose statements end in ``return``, so the four case items of the rotation rule in ``sgr_ctrl_check.sv``, the DDM branch of the Doppler engine's ``job_beats`` and three branches of the angle peak search's comparison read as missed although they run. The DDM branches of the one-beat chirp close in ingress stay unreached in the top-level models.
 - The FFT stage needs transforms of at least eight points. With back-to-back four-point transforms it hands the next transform's scale word over with the first output, found by a stage test that was not kept because the lane never sends fewer than eight points. No assertion in the stage states the limit.
 - The proofs have wall-clock time limits (300 to 1,800 s in their ``.sby`` files), so on a slow or busy machine a proof can run out of time, which fails ``make formal``. The Doppler engine proof, with ``compress`` free per slot, once ran out of its former 600 s in a CI run. Its induction step is one solver call, which took 165 s on a quiet core and did not finish in 600 s with yices, boolector or bitwuzla on a machine at a load of about 14 on eight cores, so its limit is now 1,800 s and it starts first. The last ``make formal`` with ``FORMAL_JOBS=2``, on a machine at a load of about 7, took 718 s wall and 1,414 s of CPU (user and system) with every proof and eqy run in it. Its memory-port tasks took 325 s (read tags 68 s, write completions 63 s, their order 130 s, the two covers 64 s).
 - Every scaling pattern of the used stages is tested at each range size (128, 256, 512 and 1024 patterns at ``N`` of 128, 256, 512 and 1024), but in the ``rx4`` build only, by ``range_fft_scale_patterns``. Each pattern is one chirp of four channels in a frame of its own, with the two slots taking turns, and the chirps follow one another at full rate with no stalls or resets. Every output beat and the overflow flag are compared bit-true with the reference model, and 992 of the 1,920 chirps clip. In ``make test`` on a loaded 8-core machine the test took 25 to 30 s of CPU besides the ``rx4`` model build it shares with ``range_fft_rx4`` (about 22 s cold), of which the vectors took about 9 s and the simulation of 2.79 million cycles 16 to 20 s. The bits of ``range_scale`` above the used stages are drawn at random for each chirp, and each of them is set in some chirps and clear in others at every size below 1024 points. In a probe of the model alone, not kept as a test, flipping any one used bit of a chirp's pattern changed the output of every chirp (all but 3 of the 40,960 channel transforms at 1024 points). The 8- and 16-channel builds run only the patterns of the other range FFT unit tests: 128 points unscaled and fully scaled, 256 points with ``0x0F5``, 512 and 1024 points fully scaled, one random pattern at 1024 points, and 256, 512 and 1024 points with no bit set in the stages used (``range_fft_unscaled``, with the bits above them set at 256 and 512 points). The lane tests run each size from 8 to 1024 points with every stage scaled, with none scaled and with one random pattern for each time the size comes up (three at 1024 points, two at 8 and 256).

@@ -120,10 +120,10 @@ Only figures that a make target measured are listed.
 | layout to the end of routing, point-cloud writer | as above | routed with 0 DRC violations and extracted parasitics: WC setup +609.3 ps, WC hold +45.2 ps, BC setup +950.5 ps, BC hold +36.7 ps, no failing endpoint (TNS 0); 27,119 logic cells, 3,836.3 um2 on a 96 x 95 um core, 42.1% utilization; 60.8 min of stages on three cores | `make pnr PNR_TOPS=sgr_pcloud` |
 | layout to the end of routing, memory port | as above | routed with 0 DRC violations and extracted parasitics: WC setup +520.8 ps, WC hold +42.3 ps, BC setup +830.4 ps, BC hold +28.2 ps, no failing endpoint (TNS 0); 28,011 logic cells, 3,826.7 um2 on a 91 x 91 um core, 45.9% utilization; 52.6 min of stages on three cores (a first run was killed when the machine ran out of memory) | `make pnr PNR_TOPS=sgr_mem_port` |
 | layout to the end of routing, cube writer | as above | missed after three runs (Known issues). Best, on the RTL with per-macro tile-buffer registers (55,915 cells after synthesis, 92 macros, 815 x 815 um die): after placement with ideal clocks WC setup -316.3 ps (TNS -17.3 ns; -1,848.5 ps on the release 1.0 RTL), after clock-tree synthesis -1,741.9 ps on 1,072 endpoints, worst at output ports, repaired to -1,526.4 ps; hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left, so the run ended before global routing; 33 min of stages on five cores, 4.2 GB peak. The release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and detailed routing stopped for memory | `make pnr PNR_TOPS=sgr_cube_writer` |
-| layout to the end of routing, control | as above | met on the release 1.1 RTL (before the DDM profile check), with the inputs a unit takes from other units' flops timed from one of its own register clock pins: routed with 0 DRC violations and extracted parasitics, WC setup +279.1 ps, WC hold +51.2 ps, BC setup +687.9 ps, BC hold +18.1 ps, no failing endpoint (TNS 0); 32,410 logic cells and 14 macros, 4,226.8 um2 of logic and 3,511.2 um2 of macros on a 134 x 134 um core, 43.1% utilization; hold repair after clock-tree synthesis 408 buffers; 73.7 min of stages on three cores, 12.1 GB peak. The earlier run without that constraint missed WC hold by 156.8 ps on 1,677 endpoints | `make pnr PNR_TOPS=sgr_ctrl` |
+| layout to the end of routing, control | as above | met on the release 1.2 RTL, with the inputs a unit takes from other units' flops timed from one of its own register clock pins: routed with 0 DRC violations and extracted parasitics, WC setup +303.2 ps, WC hold +58.1 ps, BC setup +701.4 ps, BC hold +10.9 ps, no failing endpoint (TNS 0); 33,056 logic cells and 14 macros, 4,314.7 um2 of logic and 3,511.2 um2 of macros on a 135 x 135 um core, 43.0% utilization; hold repair after clock-tree synthesis 416 buffers; 66.6 min of stages on three cores, 12.4 GB peak. The release 1.1 RTL gave +279.1 ps and +51.2 ps at WC the same way, and the run before that constraint missed WC hold by 156.8 ps on 1,677 endpoints | `make pnr PNR_TOPS=sgr_ctrl` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
-| RTL line and branch coverage of the DDM code, and its DDM cover points | 90% of lines and branches in every unit that DDM changed, every cover point hit | not met for control and ingress: 40 tests (25 DDM unit tests of control, ingress, cube writer, Doppler engine, CFAR, angle engine and point-cloud writer, and 15 top-level DDM tests) all passing. Lines and branches: control 93.0% and 86.2%, ingress 96.7% and 88.8%, cube writer 98.7% and 94.3%, Doppler engine 98.0% and 95.3%, CFAR 100.0% and 99.6%, angle engine 99.6% and 99.0% (`sgr_angle_bands` 99.4% and 99.0%), point-cloud writer 97.4% and 94.5%. The misses of control and ingress are register, ECC, counter and stream-fault paths that no DDM test drives (Known issues). 45 of 45 DDM cover points hit. 19.7 min wall on two jobs and 2,356 CPU s | `make coverage_ddm` (`dv/coverage_ddm.txt`) |
+| RTL line and branch coverage of the DDM code, and its DDM cover points | 90% of lines and branches in every unit that DDM changed, every cover point hit | met: 82 tests all passing (the DDM unit tests, every unit test of control and ingress, and the 25 top-level DDM tests but the two chirp-timing runs). Lines and branches: control 98.8% and 95.4%, ingress 97.9% and 90.3%, cube writer 98.7% and 94.3%, Doppler engine 97.7% and 96.0%, CFAR 100.0% and 99.8%, angle engine 99.6% and 99.1%, point-cloud writer 97.4% and 94.7%. 45 of 45 DDM cover points hit (every `M`, every `q*` at `M = 16`, a tie, the ambiguity flag, a disabled transmitter, the fold wrap in CFAR, DDM and TDM frames overlapping in control, Doppler engine, CFAR and angle engine). 37.7 min wall on two jobs of a shared machine, 3,319 CPU s | `make coverage_ddm` (`dv/coverage_ddm.txt`) |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 114 rows: 102 killed, 10 proved equivalent in `make formal`, 2 waived; the codec has 4 rows, all killed. The nine DDM rows (111 to 119) ran alone with `--ids`, all killed by DDM unit tests, and the other 105 in the last `make mutants-ci` | `make ci` (`make mutants-ci`), and `python3 scripts/mutants.py run --ids` for rows 111 to 119 |
 | CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not measured on the tree with the DDM unit tests. On eight cores its `.ci/run` passed lint, test (210 passed), elab and formal (729 s), and its mutant step passed once the table followed the merged lines (`make mutants-ci`: 93 killed, 10 proved, 2 waived of 105 rows). Last timed: not met, 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
