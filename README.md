@@ -99,10 +99,10 @@ Only figures that a make target measured are listed.
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 906,140 cells, 6 min 28 s, 9.8 GB, on the netlist of the RTL before the region-check change | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
 | useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
-| last record after the last chirp, full profile, three frames | within 15 ms | 8.81 ms worst raw, 8.84 ms compressed | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
-| useful beats, full profile | 80% plane reads, 70% cube writes | 88.3% and 89.8% worst raw, 88.3% and 89.9% compressed | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
-| worst-case frame, 4,096 detections in the far half of range | within 15 ms | 10.48 ms, 86.1% plane reads and 90.0% cube writes useful | `make release` (dv/top/release/far_half_4096.f) |
-| range-Doppler rms error of the RTL's Doppler cube against float64, full profile | at least 70 dB below the strongest cell | 97.8 dB below in every frame raw, 81.3 dB compressed | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
+| last record after the last chirp, full profile, three frames | within 15 ms | 8.81 ms worst raw, 8.84 ms compressed, on the release 1.2 RTL as on 1.1 | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
+| useful beats, full profile | 80% plane reads, 70% cube writes | 88.2% and 89.8% worst raw, 88.3% and 89.9% compressed, on the release 1.2 RTL (88.3% raw plane reads on 1.1) | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
+| worst-case frame, 4,096 detections in the far half of range | within 15 ms | 10.48 ms, 86.2% plane reads and 90.0% cube writes useful, on the release 1.2 RTL (86.1% on 1.1) | `make release` (dv/top/release/far_half_4096.f) |
+| range-Doppler rms error of the RTL's Doppler cube against float64, full profile | at least 70 dB below the strongest cell | 97.8 dB below in every frame raw, 81.3 dB compressed, on the release 1.2 RTL as on 1.1 | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
 | two targets 60 dB apart, full profile, RTL | both detected | both detected in every frame, raw and compressed | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
 | DRAM bytes per frame of each memory-port client, full profile, compressed against raw (same scene, three frames) | half the cube traffic | cube writes 25,165,824 against 50,331,648 bytes (0.500), plane reads 25,165,824 against 50,331,648 (0.500), write-back 25,427,968 against 50,593,792 (0.503, the power rows of 262,144 bytes stay raw), snapshot reads 33,408 against 67,072 (0.498); the point-cloud writer 1,514 against 1,504 (one more detection in three frames); every client of the compressed run exactly as the traffic model predicts | `make release` (dv/top/release/full_profile_compress.f against full_profile.f) |
 | last record after the last chirp, DDM profile (`N = 512`, `L = 256` chirps, `M = 16`, twelve transmitters on bands 0 to 11), three frames | within 15 ms | 1.52 ms worst raw, 1.51 ms compressed | `make release` (dv/top/release/ddm_profile.f, ddm_profile_compress.f) |
