@@ -6,7 +6,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not built 
 Features not built
 ------------------
 
-- Doppler-division MIMO is part of release 1.2. Its unit tests and 27 top-level tests run in ``make test``, its release runs at the DDM profile pass (README), and its nine mutant rows are killed. Not done for it: ``make gates_pair`` of the angle engine and of the Doppler parts that changed (GATES_PLACEHOLDER), and the points below.
+- Doppler-division MIMO is part of release 1.2. Its unit tests and 27 top-level tests run in ``make test``, its release runs at the DDM profile pass (README), and its nine mutant rows are killed. The angle engine and the Doppler fill, power, writer and plane-buffer netlists of the release 1.2 RTL match their RTL beside it in ``ddm_alternate`` (``make gates_pair``). Not done for it: ``make gates_pair`` of the Doppler compute part (288,085 cells), whose model build takes about an hour, and the points below.
 - Coverage is not part of CI. ``make coverage`` on the whole suite ran 143 tests of ``make test`` and ``make regress`` with ``size_change_1024``, a known failure, skipped, in 3,621 s wall on four cores and 11,572 CPU s, on a machine shared with other jobs (a load of 5 to 16 on eight cores). Every unit reached 90% of its lines and branches. The lowest are ingress at 91.3% of branches and the point-cloud writer at 94.8%, and the block reached 99.1% of lines and 96.7% of branches, with all 149 cover points hit. The RAM wrappers' macro-choice functions, which Verilator evaluates at elaboration, the generated ROM tables and the assertion macro lines are left out, with the reasons in ``scripts/coverage.py``. An instrumented top-level model builds in 1.2 to 1.3 times the CPU of a plain one (157 s against 129 s for the default model), but an instrumented simulation takes 1.5 to 2.0 times as long. By the CPU count of that run the instrumented suite alone would take about 96 minutes of two cores, over the 60-minute limit, so CI runs the plain suite.
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 
@@ -21,7 +21,7 @@ Targets missed or not measured
   - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Two changes are left. The outputs a unit drives into other units' flops are not yet timed from the unit's own clock pins as its inputs are, and the tile address logic needs a register stage next to each bank's macros. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands one cycle later, in a tile that reset has emptied, and one write to an unknown address can land at the first clock edge after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
-- CI on two cores has not been timed since the DDM unit tests were added. The last timed run, before the three compression tests moved to ``make regress``, took 86 min 16 s under ``taskset -c 0,1`` (lint 43 s, test 3,524 s, elab 97 s beside formal 759 s, mutants 848 s). The tree with DDM ran ``.ci/run`` on eight cores only: lint, test (210 passed, 0 failed), elab and formal (729 s wall) passed, and the mutant step (634 s wall) failed on row 11, whose table line a merge had moved to the twin assignment in the reset branch. With rows 5 and 11 back on their lines both were killed, and ``make mutants-ci`` ran again on its own (README). The DDM unit tests, the slower eqy proof of mutant row 105 (746 s on one core, as the angle gather now pulls in the band-decision module) and ``model_figures_ddm`` add to that time by an amount not measured. The nine DDM mutant rows (111 to 119) took 249 CPU s together, 20 to 45 s each, when they ran alone with two jobs on a shared eight-core machine.
+- CI on two cores misses its limit. ``.ci/run`` under ``taskset -c 0,1`` on the release 1.2 tree took 102 min 20 s and passed (lint 28 s, test 4,086 s, elab 80 s beside formal 1,084 s, mutants 937 s), against 90 minutes at most and 60 aimed at. The other six cores were busy with a layout, floorplans, gate-level runs, release runs and coverage, so the figure is from a loaded machine and has not been measured idle. Against the earlier timed run (86 min 16 s) the DDM tests add about 1,480 s of test time, summed over both jobs, and the eqy proof of mutant row 105 (746 s on one core, as the angle gather now pulls in the band-decision module) lengthens the formal step. No test was moved to ``make regress`` for it, because each long DDM test (the two chirp-timing runs, the alternating and refused runs) is the only one in CI that keeps its case. Cutting the suite needs fewer model builds per unit or shorter top-level runs.
 - Compressed frames at ``N = 512`` and ``L = 32`` (``dv/top/chirp_timing_compress.f``) reach 83.8%, 83.7% and 83.7% plane-read useful beats for the three frames, 3.7 points above the 80% target, with 2.3 ms latency and 89.9% of cube-write beats useful. Before the fill took compressed planes two at a time they reached 78.8%, 78.7% and 78.1%. A trace of a one-frame run of the same profile gave 54,781 active cycles without a beat, of which 32,378 were the read latency at the start of the 512 plane fills (58 to 72 cycles each, against 384 beats of data) and 21,893 were gaps between beats from the memory stalls. At the full profile a compressed plane is 1,536 beats, and no release run has measured it.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
 - The ``rx4`` build misses the 80% plane-read target at full chirp timing (``N = 512``, 9-cycle beats, 7,200-cycle chirps), with ``compress`` set or clear. ``chirp_timing_compress_rx4`` (``L = 32``) reaches 69.0%, 69.0% and 69.1% for its three frames and ``chirp_timing_compress_rx4_l64`` (``L = 64``) 77.7%, 77.9% and 77.8%, so both are listed as known failures. Both run in ``make regress``, to keep CI within its time. Latency (0.62 ms and 1.35 ms at worst) and cube-write beats (89.7% and 89.9% at worst) meet their targets, and both runs are bit-true with every client's bytes as predicted. The same stimulus without ``compress``, run as a probe and not kept, gives 69.0%, 69.0% and 68.9% at ``L = 32`` and 77.6%, 77.5% and 77.4% at ``L = 64``, so the fill pairing brings compressed planes level with raw ones and the shortfall belongs to the build. A raw plane of this build at ``L = 32`` is 192 beats, the size of a compressed pair, and each such fill pays the memory model's 54 to 70 cycles of read latency at its start besides the stalls, about 86 cycles without a beat per 192 beats of data. The full profile (``L = 128``) has not been run in this build.

@@ -95,7 +95,7 @@ Only figures that a make target measured are listed.
 | Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), with `compress` free per slot, 165 s on a quiet core | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
 | memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20, also with abc bmc3, in 68 s | `make formal_deep`, `make formal` |
-| synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`, the angle engine on a synthesis of 174,268 cells from the release RTL); the Doppler engine's five parts (fill, writer, plane buffers, power and compute, 278,058 cells) each equal to their RTL beside it in `e2e_small`; the whole Doppler engine (344,030 cells) not run as gates | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f`, `make gates_pair` |
+| synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`, the angle engine on a synthesis of 174,268 cells from the release RTL); the Doppler engine's five parts (fill, writer, plane buffers, power and compute, 278,058 cells) each equal to their RTL beside it in `e2e_small`; the whole Doppler engine (344,030 cells) not run as gates. On the release 1.2 RTL the angle engine (254,372 cells) and the Doppler fill, power, writer and plane-buffer parts each equal to their RTL beside it in `ddm_alternate`; the compute part (288,085 cells) not run there | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f`, `make gates_pair` (`GATES_TEST=dv/top/ddm_alternate.f` for release 1.2) |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 906,140 cells, 6 min 28 s, 9.8 GB, on the netlist of the RTL before the region-check change | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
 | last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
 | useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
@@ -125,12 +125,16 @@ Only figures that a make target measured are listed.
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
 | RTL line and branch coverage of the DDM code, and its DDM cover points | 90% of lines and branches in every unit that DDM changed, every cover point hit | met: 82 tests all passing (the DDM unit tests, every unit test of control and ingress, and the 25 top-level DDM tests but the two chirp-timing runs). Lines and branches: control 98.8% and 95.4%, ingress 97.9% and 90.3%, cube writer 98.7% and 94.3%, Doppler engine 97.7% and 96.0%, CFAR 100.0% and 99.8%, angle engine 99.6% and 99.1%, point-cloud writer 97.4% and 94.7%. 45 of 45 DDM cover points hit (every `M`, every `q*` at `M = 16`, a tie, the ambiguity flag, a disabled transmitter, the fold wrap in CFAR, DDM and TDM frames overlapping in control, Doppler engine, CFAR and angle engine). 37.7 min wall on two jobs of a shared machine, 3,319 CPU s | `make coverage_ddm` (`dv/coverage_ddm.txt`) |
 | mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 114 rows: 102 killed, 10 proved equivalent in `make formal`, 2 waived; the codec has 4 rows, all killed. The nine DDM rows (111 to 119) ran alone with `--ids`, all killed by DDM unit tests, and the other 105 in the last `make mutants-ci` | `make ci` (`make mutants-ci`), and `python3 scripts/mutants.py run --ids` for rows 111 to 119 |
-| CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not measured on the tree with the DDM unit tests. On eight cores its `.ci/run` passed lint, test (210 passed), elab and formal (729 s), and its mutant step passed once the table followed the merged lines (`make mutants-ci`: 93 killed, 10 proved, 2 waived of 105 rows). Last timed: not met, 86 min 16 s and 10,258 CPU s on a clean clone with an empty HOME and a cold compiler cache, passing (lint 43 s, test 58 min 44 s with 183 passed and one known failure skipped, elab 97 s beside formal 759 s, mutants 14 min 8 s with 93 killed, 10 proved and 2 waived). After that run three tests of 1,110 CPU s in it moved to `make regress` (compress_range256, compress_range512, chirp_timing_compress_rx4), which is not timed | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
+| CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | not met: 102 min 20 s and 11,725 CPU s on the release 1.2 tree, passing (lint 28 s, test 68 min 6 s with 239 passed and 0 failed, elab 80 s beside formal 18 min 4 s, mutants 15 min 37 s with 102 killed, 10 proved and 2 waived), from a clean clone with an empty HOME and a cold compiler cache. The other six cores ran a layout, floorplans, gate-level runs, release runs and coverage at a load of 5 to 11, so the machine was not idle. The earlier timed run took 86 min 16 s; the DDM tests added about 1,480 s of test time and the slower eqy proof of mutant row 105 about 5 min of formal. `ingress_ddm_ports` (about 4 s) joined after this run | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
 The figures of `make test` and `make ci` come from the release 1.2 RTL. The others come from the RTL that their row names, or else from the release 1.0 RTL, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. The DDM release runs ran on the release 1.2 RTL before the plane buffers' error-injection fix, which changes only the word that an armed injection goes into. Everything not measured is listed in Known issues.
 
 ## Releases
+
+Release 1.2 adds Doppler-division MIMO, and `ID` reads 0x53520102. It changed control (profile words and their check), ingress, the cube writer, the Doppler engine (eight-plane runs, fold-major results through a second write port of the plane buffers, the power fold), CFAR, the angle engine (band powers, decision, walk) and the point-cloud writer. With `mimo` at TDM their behaviour is unchanged, every earlier test of `make test` passes, and the TDM release runs give the release 1.1 figures to within 0.1% of useful beats.
+
+For release 1.2 we ran `.ci/run` under `taskset -c 0,1` (102 min 20 s, passing, over the 90-minute limit), `make release` (all five runs, the TDM ones on the final RTL and the DDM ones before the plane buffers' injection fix), `make coverage_ddm`, the nine new mutant rows, `make floorplan` of every unit that DDM changed, `make gates_pair` with `ddm_alternate` of the angle engine and of four of the five Doppler parts (the compute part's model build did not finish), and the layouts of the cube writer and control. We did not run the whole-suite `make coverage`, `make formal_deep`, `make synth` of the whole block, `make gates_reset` or `e2e_small` as gates on the new netlists.
 
 Release 1.1 adds block-floating-point cube compression, and `ID` reads 0x53520101 (block 0x5352, major 1, minor 1). Release 1.0 (0x53520100) is the RTL before compression. Compression changed the cube writer, the Doppler engine, the angle engine, control, the point-cloud writer and the ECC event width of ingress. With the bit clear their behaviour is unchanged and every earlier test passes.
 
