@@ -53,7 +53,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
 | `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` from every test of `make test` and `make regress` (outside CI; `TESTS=` picks a subset). Assertion macro lines, the entries of generated ROM tables and the RAM wrappers' macro-choice functions are excluded, with the reasons in `scripts/coverage.py` |
 | `make coverage_compress` | `make coverage` on the tests of `dv/coverage_compress.txt`, which reach the compressed paths, holding only the changed units and the compression cover points to the target (`COVER_UNITS=` and `COVER_POINTS=` do the same for any subset) |
-| `make coverage_ddm` | `make coverage` on the tests of `dv/coverage_ddm.txt` (the DDM unit tests and the top-level DDM tests but `ddm_chirp_timing`), holding only the seven units that DDM changed and the `cover_ddm` points to the target |
+| `make coverage_ddm` | `make coverage` on the tests of `dv/coverage_ddm.txt` (the DDM unit tests, every unit test of control and ingress, and the top-level DDM tests but the two chirp-timing runs), holding only the seven units that DDM changed and the `cover_ddm` points to the target |
 | `make gates`, `make gates_pair`, `make gates_reset` | a synthesized netlist with the ASAP7 cell models and our macro models: one test in Verilator from random state (a unit netlist runs inside the RTL of the rest of the block, or beside its own RTL with every output compared), and Icarus from X through reset with every control output checked (outside CI; `GATES_NETLIST`, `GATES_TEST`, `SGR_TOP` pick the run, see the gate-level notes in `dv/gates`) |
 | `make model` | the Murphi ordering models (outside CI, needs the Debian package rumur) |
 | `make dynamic_range` | the one-bin dynamic range of compression: two targets in one range bin through the reference model, compression on and off, the weaker stepped in 1 dB steps at N = 128 and the full profile (outside CI, about 13 minutes of one core) |
