@@ -125,24 +125,24 @@ Framing on each port follows these rules:
 - An open chirp that has had no beat for ``chirp_timeout`` cycles (profile field, 0 disables the timer) closes as short.
 - Beats after a chirp has closed and before the next chirp start are dropped, counted in ``DROPPED_BEATS`` and flag the frame ``chirp_long``.
 - A transmit slot other than the expected one on any port writes the whole chirp (all channels) as zeros at the expected chirp index and flags ``slot_error``. Its DC sums are zero. Ports that disagree on the frame or chirp number of one chirp-buffer half flag ``slot_error`` the same way.
-- Chirp starts on a port after it has delivered all ``L * NUM_TX`` chirps of a frame, and before its next frame start, are dropped with their beats, counted in ``EXCESS_CHIRPS`` and flag the last frame ``excess_chirps``.
+- Chirp starts on a port after it has delivered all ``L * NUM_TX`` chirps of a frame, and before its next frame start, are dropped with their beats and flag the last frame ``excess_chirps``. ``EXCESS_CHIRPS`` counts one for each such chirp start on each port, so an excess chirp sent on all ``NUM_RX/4`` ports counts ``NUM_RX/4``.
 
 A few boundary cases follow from these rules:
 
 - An open chirp times out when ``chirp_timeout`` cycles have passed since its last beat and the next cycle brings no beat.
 - Beats that belong to no granted frame (before the first frame start, or of a refused or aborted frame) are discarded and not counted. A chirp start with no open frame is discarded with its chirp.
-- Beats of excess chirps are counted in ``EXCESS_CHIRPS`` only, not in ``DROPPED_BEATS``. Stray beats after a port's last chirp and before its next frame start count in ``DROPPED_BEATS`` and flag the completed frame ``chirp_long``.
+- Beats of excess chirps are not counted in ``DROPPED_BEATS``. Stray beats after a port's last chirp and before its next frame start count in ``DROPPED_BEATS`` and flag the completed frame ``chirp_long``.
 
 The first frame-start beat on any port, while no frame is open, asks the frame sequencer for a frame. The request is answered in the same cycle with a slot and a frame number, or refused (see frame sequencing). A refused frame is dropped: every beat of it on every port is discarded until the next frame start. A frame-start beat on a port that has started but not finished the current frame aborts the open frame and then asks for a new one. A frame-start beat on a port that has finished the current frame, while other ports are still in it, starts that port's part of the next frame. A port still inside frame F that sees its frame start after another port has already started frame G aborts F and joins G, with no further request. For a refused frame, each port's first frame start joins the refused frame and a second one makes a new request.
 
-A sample whose I or Q (or both) is full scale (-32768 or 32767) counts one ADC saturation for its channel. Only samples stored into a chirp count, including those of a chirp later zeroed for a slot error. The counts of the last received frame are readable in ``ADC_SAT[x]``, saturating at 0xFFFF. Their exact total, saturating at ``2^32 - 1``, goes into the frame header, and a total above zero sets ``adc_saturation``.
+A sample whose I or Q (or both) is full scale (-32768 or 32767) counts one ADC saturation for its channel. Only samples stored into a chirp count. A chirp zeroed for a slot error counts the samples of every port, including the port whose slot was wrong. The counts of the last received frame are readable in ``ADC_SAT[x]``, saturating at 0xFFFF. Their exact total, saturating at ``2^32 - 1``, goes into the frame header, and a total above zero sets ``adc_saturation``.
 
 Chirp buffer
 ~~~~~~~~~~~~
 
 The chirp buffer holds two chirps, one half each, with one bank per port. Chirps are numbered across frames, and chirp ``c`` is written to half ``c mod 2``. A new frame continues the numbering of the port that requested it (the lowest-numbered port when several ask in the same cycle), and every port of the frame follows it. A port's chirp start takes its bank of the half, and the chirp is complete when it has closed on every port. The repair unit reads a chirp once it is complete and the read of the chirp before it has ended. A read takes ``F = N * NUM_RX / 2`` cycles while the range path behind it keeps up. A half is released as a whole when its read has ended.
 
-A chirp start into a half that has not been released is an overflow. It aborts the frame that the chirp belongs to, which for a frame-start beat is the new frame. When two frames are open, because some ports have started the next frame while others still finish the previous one, the other frame goes on and completes. A port that reaches its frame start for a frame that was aborted before the port entered it discards its beats until its next frame start, which makes a new request, as for a refused frame.
+A chirp start into a half that has not been released is an overflow. It aborts the frame that the chirp belongs to, which for a frame-start beat is the new frame. The overflowing chirp start takes no chirp number, so the port's next chirp start, which is also the first of a new frame, goes to the same half. When two frames are open, because some ports have started the next frame while others still finish the previous one, the other frame goes on and completes. A port that reaches its frame start for a frame that was aborted before the port entered it discards its beats until its next frame start, which makes a new request, as for a refused frame.
 
 For every chirp ``c``, let ``S(c)`` be its earliest chirp start on any port and ``C(c)`` the cycle in which it closes on the last port. The read of chirp ``c`` ends at ``E(c) = max(C(c), E(c-1)) + F``. A stream never overflows when every chirp start comes at least 16 cycles after the read of the chirp two before it has ended, ``S(c+2) >= E(c) + 16``. The 16 cycles cover the pipeline from a close to its read and from the read's end to the release. A stream whose ``S(c+2)`` comes before ``E(c)`` always overflows. In between, either outcome can happen. The rule holds across frame boundaries with ``N`` unchanged, so the next frame needs no other gap.
 
@@ -347,7 +347,7 @@ Every value below is an exact integer. Where a step can clip, the clip sets the 
 DC removal and window
 ~~~~~~~~~~~~~~~~~~~~~
 
-For each chirp and channel the ingress sums the ``N`` samples, I and Q separately, after zero fill of a short chirp. The DC estimate is ``dc = round(sum, n_log2)``, per component. Each sample ``x[n]`` becomes ``y[n] = sat16(x[n] - dc)``, per component. Interference repair turns ``y[n]`` into ``r[n] = round(y[n] * g[n], 15)`` per component, with the repair gain ``g[n]`` defined below (32768 where nothing is repaired, so ``r = y``). The window then gives ``z[n] = sat16(round(r[n] * w[n], 15))`` per component, with ``w[n]`` the 16-bit unsigned range window coefficient (32768 is a gain of one) from the bank the profile selects. Clips here set ``range_overflow``.
+For each chirp and channel the ingress sums the ``N`` samples, I and Q separately, after zero fill of a short chirp. The DC estimate is ``dc = round(sum, n_log2)``, per component. The sums are taken from the samples as they arrive, before the chirp buffer, so a chirp-buffer word read back with a double error goes on as read while the DC estimate stays that of the samples received. Each sample ``x[n]`` becomes ``y[n] = sat16(x[n] - dc)``, per component. Interference repair turns ``y[n]`` into ``r[n] = round(y[n] * g[n], 15)`` per component, with the repair gain ``g[n]`` defined below (32768 where nothing is repaired, so ``r = y``). The window then gives ``z[n] = sat16(round(r[n] * w[n], 15))`` per component, with ``w[n]`` the 16-bit unsigned range window coefficient (32768 is a gain of one) from the bank the profile selects. Clips here set ``range_overflow``.
 
 Interference repair
 ~~~~~~~~~~~~~~~~~~~
