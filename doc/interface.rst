@@ -222,7 +222,7 @@ A slot freed by a B response reads FREE from the fifth cycle after that response
 
 Frames enter the back end in the order of their numbers. The Doppler engine takes the oldest BACK frame it has not processed. It may start frame n+1 while the angle engine and the point-cloud writer still work on frame n.
 
-An aborted frame gets no header. ``FRAMES_ABORTED`` counts it once, ``IRQ_STATUS.FRAME_DROPPED`` is set, and its reason sets ``ERR_STATUS.abort_early_start`` (a frame start on a port that had not finished the frame) or ``ERR_STATUS.abort_overflow`` (a chirp buffer overflow). When both happen to the frame in the same cycle, both bits are set. Every chirp carries its frame number from the chirp buffer to the cube writer, and the cube writer discards every sample of an aborted frame, including chirps still in the repair unit or the FFT when the abort happened. No sample of an aborted frame reaches DRAM after the abort, and no sample of it ever lands in another frame's cube.
+An aborted frame gets no header. ``FRAMES_ABORTED`` counts it once, ``IRQ_STATUS.FRAME_DROPPED`` is set, and its reason sets ``ERR_STATUS.abort_early_start`` (a frame start on a port that had not finished the frame) or ``ERR_STATUS.abort_overflow`` (a chirp buffer overflow). When both happen to the frame in the same cycle, both bits are set. Every chirp carries its frame number from the chirp buffer to the cube writer, and the cube writer discards every sample of an aborted frame, including chirps still in the repair unit or the FFT when the abort happened. A cube W beat of an aborted frame that is first offered seven or more cycles after the beat that aborted the frame has ``WSTRB`` zero. When both open frames are aborted in the same cycle, this holds for the frame in slot 1 from the eighth cycle. An earlier beat keeps its strobes while ``WREADY`` holds it, and writes only into the frame's own slot, which is not granted again before the beat's B response. No sample of an aborted frame ever lands in another frame's cube.
 
 A change of ``N`` from one frame to the next needs the idle gap ``G`` of the chirp buffer section before the new frame starts. A frame that starts inside the gap, or whose ports break the skew limit, is aborted by the overflow rule where one of its chirps finds its half unreleased, and the other open frame is not affected.
 
@@ -303,7 +303,7 @@ AXI4 master
 The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs.
 
 - Every burst is INCR (``AxBURST = 1``), full width (``AxSIZE = 5``), 1 to 16 beats, with ``AxCACHE = 4'b0011`` and ``AxPROT = 0``, and no burst crosses a 4 KiB boundary. The memory port splits a longer or crossing request into several bursts.
-- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers, and except for cube bursts of an aborted frame that the memory port had already accepted, which go out with ``WSTRB`` zero so that no sample of the frame reaches DRAM. The first W beat of a burst comes no earlier than the cycle after its ``AWVALID`` rises and never waits for ``AWREADY``, as AXI requires, so a slave that holds ``AWREADY`` until it sees W data does not deadlock. Up to 16 write bursts are outstanding, and at 16 the next AW is held. The Doppler engine and the point-cloud writer together hold at most 12 of them, counting both pieces of a request split at 4 KiB, so a slave that holds back their B responses can never keep cube writes waiting for a free place.
+- Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers, and except for cube beats of an aborted frame (see profile and frame sequencing). The first W beat of a burst comes no earlier than the cycle after its ``AWVALID`` rises and never waits for ``AWREADY``, as AXI requires, so a slave that holds ``AWREADY`` until it sees W data does not deadlock. Up to 16 write bursts are outstanding, and at 16 the next AW is held. The Doppler engine and the point-cloud writer together hold at most 12 of them, counting both pieces of a request split at 4 KiB, so a slave that holds back their B responses can never keep cube writes waiting for a free place.
 - Requests are 32-byte aligned. Each direction accepts at most one client request every two cycles.
 - Reads use ARIDs 0 to 31 as tags. A tag is taken per AXI burst when the request is granted and freed on the burst's last R beat. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
 - The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.
