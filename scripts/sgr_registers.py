@@ -97,7 +97,8 @@ REGISTERS = [
         prefix="CTRL"),
     Reg("STATUS", 0x00C, "RO", 0x1,
         fields=[bit("IDLE", 0), Field("SLOT0", 2, 1, "slot 0 state"), Field("SLOT1", 4, 3, "slot 1 state"),
-                bit("RING_FULL", 5), bit("INGRESS_BUSY", 6, "ingress has an open frame")],
+                bit("RING_FULL", 5, "ring writer waiting for free bytes"),
+                bit("INGRESS_BUSY", 6, "ingress has an open frame")],
         doc="slot states are 0 FREE, 1 FRONT and 2 BACK", prefix="STATUS"),
     Reg("IRQ_STATUS", 0x010, "W1C", fields=IRQ_FIELDS, prefix="IRQ"),
     Reg("IRQ_ENABLE", 0x014, "RW", fields=IRQ_FIELDS, doc="same bits as ``IRQ_STATUS``",
@@ -120,7 +121,7 @@ REGISTERS = [
     Reg("AXI_ERR_ADDR_LO", 0x040, "RO", doc="burst address of the last error, bits [31:0]"),
     Reg("AXI_ERR_ADDR_HI", 0x044, "RO", doc="burst address of the last error, bits [39:32]", width=8),
     Reg("DROPPED_BEATS", 0x048, "RO", doc="beats dropped outside a chirp"),
-    Reg("EXCESS_CHIRPS", 0x04C, "RO", doc="chirps dropped after a frame's last chirp"),
+    Reg("EXCESS_CHIRPS", 0x04C, "RO", doc="chirp starts dropped after a port's last chirp of a frame, one per port"),
     *region("CUBE0_BASE", 0x050, "cube slot 0 base"),
     *region("CUBE1_BASE", 0x058, "cube slot 1 base"),
     Reg("CUBE_SIZE", 0x060, "IDLE", doc="bytes of each cube region"),
@@ -158,7 +159,8 @@ REGISTERS = [
     Reg("MEM_BURSTS", 0x204, "RO", count="NUM_WR_CLIENTS + NUM_RD_CLIENTS", index="c", stride=16,
         doc="bursts of client ``c`` at the last snapshot"),
     Reg("MEM_ACTIVE", 0x208, "RO", count="NUM_WR_CLIENTS + NUM_RD_CLIENTS", index="c", stride=16,
-        doc="active cycles of client ``c`` at the last snapshot"),
+        doc="active cycles of client ``c`` (request waiting or granted beats not yet moved) "
+            "at the last snapshot"),
     Reg("ADC_SAT", 0x300, "RO", count="NUM_RX", index="x", width=16,
         doc="saturated samples of receive channel ``x`` in the last received frame"),
 ]
