@@ -403,11 +403,29 @@ module sgr_doppler_planes
   `SGR_ASSERT(fill_pair_legal, fill_wr_en_i |-> fill_wr_pair_i < 2'd3)
   `SGR_ASSERT(write_back_pair_legal, wb_rd_en_i |-> wb_rd_pair_i < 2'd3)
   `SGR_ASSERT_INIT(counts_fit, NUM_DECODERS < (1 << $bits(ecc_event_o.corrected)))
-  `SGR_ASSERT(
-      inject_bits_in_word,
-      ecc_inject_i.armed |-> 32'(ecc_inject_i.bit_a) < CODE_W && (!ecc_inject_i.two_bits || 32'(ecc_inject_i.bit_b) < CODE_W))
   `SGR_ASSERT_KNOWN(armed_known, ecc_inject_i.armed)
   `SGR_COVER(single_corrected, corrected != '0)
   `SGR_COVER(double_detected, uncorrectable != '0)
+
+  // INJECTION MASK
+  // The register takes bit numbers up to 255, past the end of the word. Every
+  // written word must differ from its code in exactly the selected bits that
+  // lie inside the word, so such a number flips nothing.
+`ifndef SYNTHESIS
+  code_t inject_mask;
+
+  always_comb begin
+    inject_mask = '0;
+    for (int unsigned i = 0; i < CODE_W; i++) begin
+      inject_mask[i] = ECC_BIT_W'(i) == ecc_inject_i.bit_a ||
+          (ecc_inject_i.two_bits && ECC_BIT_W'(i) == ecc_inject_i.bit_b);
+    end
+  end
+
+  for (genvar w = 0; w <= BLOCK_WORDS + 1; w++) begin : g_inject_check
+    `SGR_ASSERT(inject_flips_word_bits, (stored[w] ^ coded[w]) == (target[w] ? inject_mask : '0))
+  end
+  `SGR_COVER(inject_past_word, inject_on && 32'(ecc_inject_i.bit_a) >= CODE_W && writes != '0)
+`endif
 
 endmodule

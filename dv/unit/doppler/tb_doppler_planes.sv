@@ -103,6 +103,8 @@ module tb_doppler_planes;
   int unsigned double_pct = 40;  // share of injections with two bits
   int unsigned block_pct = 0;  // share of fill and write-back beats that are four-word blocks
   int unsigned second_pct = 0;  // chance per cycle of a write on the second compute port
+  int unsigned past_pct = 0;  // share of injected bit numbers drawn past the code word
+  bit past_word = 1'b0;  // directed injections past the code word ahead of the random run
   int errors = 0;
 
   function automatic int unsigned urand(int unsigned low, int unsigned high);
@@ -117,6 +119,20 @@ module tb_doppler_planes;
     word_t value;
     for (int k = 0; k < WORD_W / 32; k++) value[32*k+:32] = $urandom;
     return value;
+  endfunction
+
+  function automatic logic [ECC_BIT_W-1:0] random_bit();
+    if (chance(past_pct)) return ECC_BIT_W'(urand(CODE_W, (1 << ECC_BIT_W) - 1));
+    return ECC_BIT_W'(urand(0, CODE_W - 1));
+  endfunction
+
+  // A bit number past the code word flips nothing
+  function automatic flip_t inject_mask(ecc_inject_t setting);
+    flip_t mask;
+    mask = '0;
+    if (int'(setting.bit_a) < CODE_W) mask[setting.bit_a] = 1'b1;
+    if (setting.two_bits && int'(setting.bit_b) < CODE_W) mask[setting.bit_b] = 1'b1;
+    return mask;
   endfunction
 
   task automatic fail(string text);
@@ -276,18 +292,14 @@ module tb_doppler_planes;
       inject_armed = 1'b1;
       inject_continuous = chance(5);
       ecc_inject.two_bits = chance(double_pct);
-      ecc_inject.bit_a = ECC_BIT_W'(urand(0, CODE_W - 1));
-      do
-      ecc_inject.bit_b = ECC_BIT_W'(urand(0, CODE_W - 1));
-      while (ecc_inject.bit_b == ecc_inject.bit_a);
+      ecc_inject.bit_a = random_bit();
+      do ecc_inject.bit_b = random_bit(); while (ecc_inject.bit_b == ecc_inject.bit_a);
     end else if (inject_armed && (inject_continuous ? chance(10) : spent && chance(50))) begin
       inject_armed = 1'b0;
     end
     ecc_inject.armed = inject_armed;
     ecc_inject.continuous = inject_continuous;
-    flip = '0;
-    flip[ecc_inject.bit_a] = 1'b1;
-    if (ecc_inject.two_bits) flip[ecc_inject.bit_b] = 1'b1;
+    flip = inject_mask(ecc_inject);
     inject_on = inject_armed && (inject_continuous || !spent);
     if (!inject_armed) spent = 1'b0;
 
@@ -511,6 +523,190 @@ module tb_doppler_planes;
     end
   endtask
 
+  // CLOCK WITH CHECKS
+  task automatic clock_and_check();
+    @(posedge clk);
+    #1;
+    check_cycle();
+    if (ecc_event.injected !== injected_expected_q) begin
+      fail($sformatf("injected %b, want %b", ecc_event.injected, injected_expected_q));
+    end
+  endtask
+
+  task automatic quiet_inputs();
+    fill_wr_en    <= 1'b0;
+    fill_wr_block <= 1'b0;
+    cmp_rd_en     <= 1'b0;
+    cmp_wr_en     <= 1'b0;
+    cmp_wr2_en    <= 1'b0;
+    wb_rd_en      <= 1'b0;
+    wb_rd_block   <= 1'b0;
+  endtask
+
+  // PAST-WORD INJECTIONS
+  // Each case arms one setting over six write cycles, in which fill blocks
+  // cover every bank pair of buffer 0 and the two compute ports every bank of
+  // buffer 1. Each word is then read once. The corrected count is given per
+  // case: nothing for bits past the word, and the one in-word bit of a mixed
+  // pair in the first compute word or, continuous, in all 36 words.
+  localparam int unsigned CASE_CYCLES = NUM_BANKS;
+  localparam int unsigned FILL_BUF = 0;
+  localparam int unsigned COMPUTE_BUF = 1;
+  localparam int unsigned NEXT_OFFSET = 8;  // word of the high half of a fill block
+
+  typedef struct {
+    bit          continuous;
+    bit          two_bits;
+    int unsigned bit_a;
+    int unsigned bit_b;
+    int          corrected;
+  } past_case_t;
+
+  localparam int NUM_PAST_CASES = 8;
+  past_case_t past_cases[NUM_PAST_CASES] = '{
+      '{0, 0, 137, 0, 0},
+      '{0, 0, 250, 0, 0},
+      '{1, 0, 137, 0, 0},
+      '{1, 0, 250, 0, 0},
+      '{0, 1, 12, 250, 1},
+      '{1, 1, 137, 40, 36},
+      '{0, 1, 255, 137, 0},
+      '{1, 1, 200, 255, 0}
+  };
+
+  function automatic int unsigned compute_bank(int unsigned port, int unsigned j);
+    return (port == 0) ? j : (j + NUM_BANKS / 2) % NUM_BANKS;
+  endfunction
+
+  task automatic past_word_case(past_case_t setting);
+    ecc_inject_t inject;
+    flip_t       mask;
+    int          corrected_before;
+    int          double_before;
+
+    inject = '0;
+    inject.armed = 1'b1;
+    inject.continuous = setting.continuous;
+    inject.two_bits = setting.two_bits;
+    inject.bit_a = ECC_BIT_W'(setting.bit_a);
+    inject.bit_b = ECC_BIT_W'(setting.bit_b);
+    mask = inject_mask(inject);
+    corrected_before = corrected_seen;
+    double_before = double_seen;
+
+    // writes, a single shot going into the compute word in the lower bank
+    for (int unsigned j = 0; j < CASE_CYCLES; j++) begin
+      bit    hit;
+      beat_t low;
+      beat_t high;
+      word_t data;
+      word_t data2;
+      int unsigned pair;
+      int unsigned next;
+
+      clock_and_check();
+      hit  = setting.continuous || j == 0;
+      pair = j % 3;
+      next = (pair + 1) % 3;
+      low  = {random_word(), random_word()};
+      high = {random_word(), random_word()};
+      data = random_word();
+      data2 = random_word();
+      ecc_inject = inject;
+
+      fill_wr_en        <= 1'b1;
+      fill_wr_block     <= 1'b1;
+      fill_wr_buf       <= BUF_W'(FILL_BUF);
+      fill_wr_pair      <= 2'(pair);
+      fill_wr_addr      <= WORD_AW'(j);
+      fill_wr_next_addr <= WORD_AW'(j + NEXT_OFFSET);
+      fill_wr_data      <= {high, low};
+      cmp_rd_en         <= 1'b0;
+      cmp_wr_en         <= 1'b1;
+      cmp_wr_buf        <= BUF_W'(COMPUTE_BUF);
+      cmp_wr_bank       <= 3'(compute_bank(0, j));
+      cmp_wr_addr       <= WORD_AW'(2 * j);
+      cmp_wr_data       <= data;
+      cmp_wr2_en        <= 1'b1;
+      cmp_wr2_buf       <= BUF_W'(COMPUTE_BUF);
+      cmp_wr2_bank      <= 3'(compute_bank(1, j));
+      cmp_wr2_addr      <= WORD_AW'(2 * j + 1);
+      cmp_wr2_data      <= data2;
+      wb_rd_en          <= 1'b0;
+
+      store(COMPUTE_BUF, compute_bank(0, j), 2 * j, data, hit ? mask : '0, PORT_COMPUTE);
+      store(COMPUTE_BUF, compute_bank(1, j), 2 * j + 1, data2,
+            (hit && setting.continuous) ? mask : '0, PORT_SECOND);
+      store(FILL_BUF, 2 * pair, j, low[WORD_W-1:0], (hit && setting.continuous) ? mask : '0);
+      store(FILL_BUF, 2 * pair + 1, j, low[2*WORD_W-1:WORD_W],
+            (hit && setting.continuous) ? mask : '0);
+      store(FILL_BUF, 2 * next, j + NEXT_OFFSET, high[WORD_W-1:0],
+            (hit && setting.continuous) ? mask : '0);
+      store(FILL_BUF, 2 * next + 1, j + NEXT_OFFSET, high[2*WORD_W-1:WORD_W],
+            (hit && setting.continuous) ? mask : '0);
+      shift_pending(no_reads());
+      injected_expected_q = hit;
+    end
+
+    // disarm
+    clock_and_check();
+    ecc_inject = '0;
+    quiet_inputs();
+    shift_pending(no_reads());
+    injected_expected_q = 1'b0;
+
+    // every compute word, and every fill block by write-back
+    for (int unsigned i = 0; i < 2 * CASE_CYCLES; i++) begin
+      read_t now;
+      int unsigned port;
+      int unsigned j;
+
+      clock_and_check();
+      quiet_inputs();
+      now  = no_reads();
+      port = i / CASE_CYCLES;
+      j    = i % CASE_CYCLES;
+      cmp_rd_en   <= 1'b1;
+      cmp_rd_buf  <= BUF_W'(COMPUTE_BUF);
+      cmp_rd_bank <= 3'(compute_bank(port, j));
+      cmp_rd_addr <= WORD_AW'(2 * j + port);
+      expect_read(now, 0, key(COMPUTE_BUF, compute_bank(port, j), 2 * j + port), COMPUTE_BUF);
+      if (port == 0) begin
+        int unsigned pair;
+        int unsigned next;
+        pair = j % 3;
+        next = (pair + 1) % 3;
+        wb_rd_en        <= 1'b1;
+        wb_rd_block     <= 1'b1;
+        wb_rd_buf       <= BUF_W'(FILL_BUF);
+        wb_rd_pair      <= 2'(pair);
+        wb_rd_addr      <= WORD_AW'(j);
+        wb_rd_next_addr <= WORD_AW'(j + NEXT_OFFSET);
+        expect_read(now, 1, key(FILL_BUF, 2 * pair, j), FILL_BUF);
+        expect_read(now, 2, key(FILL_BUF, 2 * pair + 1, j), FILL_BUF);
+        expect_read(now, 3, key(FILL_BUF, 2 * next, j + NEXT_OFFSET), FILL_BUF);
+        expect_read(now, 4, key(FILL_BUF, 2 * next + 1, j + NEXT_OFFSET), FILL_BUF);
+      end
+      shift_pending(now);
+    end
+
+    // drain, then the counts of this case alone
+    for (int k = 0; k < 4; k++) begin
+      clock_and_check();
+      quiet_inputs();
+      shift_pending(no_reads());
+    end
+    $display("bit_a %0d bit_b %0d two_bits %0d continuous %0d: %0d corrected, %0d uncorrectable",
+             setting.bit_a, setting.bit_b, setting.two_bits, setting.continuous,
+             corrected_seen - corrected_before, double_seen - double_before);
+    if (corrected_seen - corrected_before != setting.corrected ||
+        double_seen != double_before) begin
+      fail($sformatf("bit_a %0d bit_b %0d: %0d corrected and %0d uncorrectable, want %0d and 0",
+                     setting.bit_a, setting.bit_b, corrected_seen - corrected_before,
+                     double_seen - double_before, setting.corrected));
+    end
+  endtask
+
   // EVENT COUNTS
   always @(posedge clk) begin
     if (rst_n && cycle > 10) begin
@@ -527,6 +723,8 @@ module tb_doppler_planes;
     void'($value$plusargs("double_pct=%d", double_pct));
     void'($value$plusargs("block_pct=%d", block_pct));
     void'($value$plusargs("second_pct=%d", second_pct));
+    void'($value$plusargs("past_pct=%d", past_pct));
+    past_word = $test$plusargs("past_word");
     void'($urandom(seed));
 
     fill_wr_en = 1'b0;
@@ -543,13 +741,12 @@ module tb_doppler_planes;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    if (past_word) begin
+      foreach (past_cases[c]) past_word_case(past_cases[c]);
+    end
+
     for (int unsigned c = 0; c < cycles; c++) begin
-      @(posedge clk);
-      #1;
-      check_cycle();
-      if (ecc_event.injected !== injected_expected_q) begin
-        fail($sformatf("injected %b, want %b", ecc_event.injected, injected_expected_q));
-      end
+      clock_and_check();
       begin
         int count_before;
         count_before = injections_expected;
