@@ -33,7 +33,7 @@ elab-formal:
 	$(MAKE) -j2 elab formal
 
 lint:
-	$(TIMED) { scripts/lint.sh $(BUILDS) && python3 scripts/gen_regs.py --check; }
+	$(TIMED) { scripts/lint.sh $(BUILDS) && python3 scripts/gen_regs.py --check && python3 scripts/gen_unit_ports.py --check; }
 
 # TESTS restricts test and coverage to the listed test files.
 test:

@@ -14,16 +14,35 @@ set out_min [expr {0.00 * $clk_period}]
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
 # UNIT PORTS
-# A unit laid out alone takes its internal inputs from flops of other units on
-# the same clock tree, and drives its internal outputs into such flops. Their
-# delays are therefore timed from one of its own register clock pins and carry
-# that pin's clock latency once the tree is built, at launch for an input and
-# at capture for an output. The tool keeps one reference pin per port, so the
-# maximum delay moves with it. Inside the block a unit's rst_ni is the output
-# of the reset synchronizer, a flop on the same tree, so it is timed the same
-# way. The block's own ports keep the block-level delays.
+# A unit laid out alone takes its internal inputs from other units on the same
+# clock tree, and drives its internal outputs into them. Their delays are
+# therefore timed from one of its own register clock pins and carry that pin's
+# clock latency once the tree is built, at launch for an input and at capture
+# for an output. The tool keeps one reference pin per port, so the maximum
+# delay moves with it. The block's own ports keep the block-level delays.
+#
+# The maximum delays of a net between units add up to one period, so that the
+# two layouts together time it as the block does. An output driven straight
+# from a flop gets 0.8 T and the inputs it feeds 0.2 T. Every other unit
+# output, and every input it feeds, gets 0.5 T. A path from a unit input to a
+# unit output is then left 0.3 T after a registered sender and nothing after
+# a logic one, so such a chain must be cut in the RTL. The registered ports
+# come from the default build's RTL (syn/unit_ports.tcl, written by
+# scripts/gen_unit_ports.py). The reset synchronizer counts as a registered
+# sender. A module outside that table, such as a Doppler part laid out alone,
+# takes 0.5 T on every unit port.
+#
+# A unit output must not change earlier than 0.05 T after the clock, which is
+# the minimum input delay its receiver's hold checks assume.
+set unit_max [expr {0.50 * $clk_period}]
+set registered_out_max [expr {0.80 * $clk_period}]
+set registered_in_max [expr {0.20 * $clk_period}]
+set unit_out_min [expr {-0.05 * $clk_period}]
+
 set unit_inputs {}
 set unit_outputs {}
+set registered_inputs_here {}
+set registered_outputs_here {}
 set data_outputs [all_outputs]
 set reference_clock_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 if { $::env(DESIGN_NAME) ne "sgr_top" && $reference_clock_pin ne "" } {
@@ -34,23 +53,40 @@ if { $::env(DESIGN_NAME) ne "sgr_top" && $reference_clock_pin ne "" } {
   set data_inputs [delete_from_list $data_inputs $unit_inputs]
   set unit_outputs [delete_from_list $data_outputs $block_outputs]
   set data_outputs [delete_from_list $data_outputs $unit_outputs]
+
+  source [file join [file dirname $::env(SDC_FILE)] unit_ports.tcl]
+  if { [info exists registered_outputs($::env(DESIGN_NAME))] } {
+    set registered_inputs_here [get_ports $registered_inputs($::env(DESIGN_NAME))]
+    set registered_outputs_here [get_ports $registered_outputs($::env(DESIGN_NAME))]
+  }
 }
 
 if { [llength $data_inputs] > 0 } {
   set_input_delay -max $in_max -clock clk $data_inputs
   set_input_delay -min $in_min -clock clk $data_inputs
 }
-if { [llength $unit_inputs] > 0 } {
-  set_input_delay -max $in_max -clock clk -reference_pin $reference_clock_pin $unit_inputs
-  set_input_delay -min $in_min -clock clk -reference_pin $reference_clock_pin $unit_inputs
-}
 if { [llength $data_outputs] > 0 } {
   set_output_delay -max $out_max -clock clk $data_outputs
   set_output_delay -min $out_min -clock clk $data_outputs
 }
+
+# Registered ports are set after the rest, and their maximum delay replaces
+# the 0.5 T given to every unit port.
+if { [llength $unit_inputs] > 0 } {
+  set_input_delay -max $unit_max -clock clk -reference_pin $reference_clock_pin $unit_inputs
+  set_input_delay -min $in_min -clock clk -reference_pin $reference_clock_pin $unit_inputs
+}
 if { [llength $unit_outputs] > 0 } {
-  set_output_delay -max $out_max -clock clk -reference_pin $reference_clock_pin $unit_outputs
-  set_output_delay -min $out_min -clock clk -reference_pin $reference_clock_pin $unit_outputs
+  set_output_delay -max $unit_max -clock clk -reference_pin $reference_clock_pin $unit_outputs
+  set_output_delay -min $unit_out_min -clock clk -reference_pin $reference_clock_pin $unit_outputs
+}
+if { [llength $registered_inputs_here] > 0 } {
+  set_input_delay -max $registered_in_max -clock clk -reference_pin $reference_clock_pin \
+    $registered_inputs_here
+}
+if { [llength $registered_outputs_here] > 0 } {
+  set_output_delay -max $registered_out_max -clock clk -reference_pin $reference_clock_pin \
+    $registered_outputs_here
 }
 
 # RESET
