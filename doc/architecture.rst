@@ -77,6 +77,8 @@ Front end
 
 Ingress registers every port, checks chirp and frame markers against the profile and writes each port's beats into its own bank of the current chirp-buffer half. A chirp is handed on when every port has closed it. The buffer is then read one channel pair at a time, at one sample index per cycle. With both halves busy, a new chirp start is an overflow and aborts the frame that the chirp belongs to, so at a frame boundary with a lagging port the other open frame completes. We keep a valid count per half, so the zero fill of a short chirp comes from logic and never from stale RAM.
 
+Ingress holds each beat in three register stages. Stage A decides whether a frame-start beat asks for a frame, stage B presents the request to the sequencer (``frame_start``, two cycles after the beat), and stage C takes the sequencer's same-cycle answer with the beat to the port framers. Stage A's decision also leaves ingress directly as ``frame_start_next``, one cycle ahead of the request, so that control can act on a frame from the cycle after its beat. It is the OR of the port requests of stage A, a few gates behind the stage registers, and ``frame_start`` is that OR registered.
+
 Repair and window removes the chirp mean, which ingress summed while the chirp arrived, repairs interference bursts and multiplies by the range window. It works on both channels of a pair at one sample index per cycle and never holds back ingress except on backpressure from the range FFT.
 
 The burst detector runs one envelope loop per lane. The product ``repair_thresh * m`` is formed a stage ahead, so the loop holds only a carry-save row, one 28-bit adder, the hit compare and the mode update. A channel's state (envelope, mode, burst length, trailing taper position) is written to a small state memory after its sample ``N - 1`` and read back before its next sample 0. Because a chirp is read out one pair after another, that read comes at least ``(NUM_PAIRS - 1) * N`` cycles after the write of the same channel, so the two never meet.
@@ -183,6 +185,33 @@ Detections go into the detection list, which keeps the first ``LIST_DEPTH`` of e
 The angle engine reads each detection's snapshot only when the watermark of its frame has passed its range bin. The snapshot lands by address in a double-buffered snapshot buffer, and only after its last beat does the engine walk it in ascending channel order, calibrating each channel and writing it to its grid cell, so the highest channel wins a shared cell whatever the return order was. The 64-point azimuth and 16-point elevation transforms use the shared FFT lane. Two peaks are found with quadratic interpolation, using a short iterative divider.
 
 The point-cloud writer reserves a frame's header slot in the ring, writes the records and writes the header last, once the frame is Doppler-complete and the angle engine has finished it. The write pointer moves, and the frame-done interrupt fires, only after the header's B response.
+
+Control
+-------
+
+The frame sequencer answers a request in the cycle in which it arrives, two cycles after the beat, and the answer must be the one that the beat's cycle would give. The sequencer therefore keeps two-cycle histories of ``CTRL.ENABLE``, the committed profile and the free slots, and the profile and region checks are pipelined to give their verdict on the state of the beat's cycle in the request cycle. A grant reaches the slot states one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - driven by
+     - cycle after the beat
+     - meaning
+   * - ``frame_start_next``
+     - ingress
+     - 1
+     - a frame request follows in the next cycle
+   * - ``frame_start``
+     - ingress
+     - 2
+     - frame request
+   * - ``frame_grant``, ``frame_slot``, ``frame_num``, ``frame_prof``
+     - control
+     - 2
+     - answer to the request
+
+A granted frame locks the table banks of its profile from the cycle after its beat, one cycle before its request arrives. Control forms the grant decision once more on ``frame_start_next``, from the same histories one step younger, and locks the banks on that early decision. In the request cycle the grant holds the lock, and from the next cycle the slot state. An assertion checks that every early decision is followed by the same grant. The early decision reads the region check one cycle older than the grant does. Both agree whenever ``ENABLE`` was set in the beat's cycle, because region registers are written only while ``ENABLE`` is 0 and the write that sets it comes at least two cycles after the last region write. A frame refused as disabled locks nothing, whatever the regions.
 
 Cube compression
 ----------------
