@@ -74,16 +74,17 @@ task automatic release_race(int offset, bit expect_grant, string what);
       repeat (3) next_cycle();
       beat_cycle = cycle + 1;
       next_cycle();
+      frame_beat = 1'b1;
       sample();
       check(u_dut.slot_state == {SLOT_FRONT, SLOT_FRONT} || offset <= 0,
             {what, ": no slot FREE at the beat"});
-      repeat (FRAME_REQ_LATENCY) next_cycle();
-      frame_start = 1'b1;
+      next_cycle();
+      frame_beat = 1'b0;
+      repeat (FRAME_REQ_LATENCY - 1) next_cycle();
       sample();
       granted = frame_grant;
       slot    = frame_slot;
       next_cycle();
-      frame_start = 1'b0;
     end
   join
   check_eq(free_cycle - beat_cycle, 32'(offset), {what, ": release placement"});
@@ -116,8 +117,8 @@ task automatic request_pair(int gap, bit hold, string what);
   end
   next_cycle();
   k = 0;
-  for (int c = 0; c <= gap; c++) begin
-    frame_start = (c == 0) || (c == gap);
+  for (int c = 0; c <= gap + FRAME_REQ_LATENCY; c++) begin
+    frame_beat = (c == 0) || (c == gap);
     sample();
     if (frame_start) begin
       granted[k] = frame_grant;
@@ -127,7 +128,6 @@ task automatic request_pair(int gap, bit hold, string what);
     end
     next_cycle();
   end
-  frame_start = 1'b0;
 
   check(granted[0], {what, ": first request granted"});
   check_eq(slot[0], hold, {what, ": first slot"});
@@ -481,4 +481,196 @@ task automatic test_region_race();
   region_race(old_regions, new_regions, 1, "cube 1 base written one cycle after the beat");
   region_race(old_regions, new_regions, 2, "cube 1 base written in the request cycle");
   read_expect(FRAMES_DROPPED, 5);
+endtask
+
+// TABLE ACCESS AGAINST A GRANT
+// The profile selects bank 1 of every table. A frame granted at its beat
+// locks those banks from the cycle after the beat, so an access whose first
+// access cycle is the beat's or earlier is performed and a later one is
+// refused with the entry unchanged. A refused frame locks nothing. The
+// offset is the first access cycle less the beat cycle.
+localparam int unsigned RACE_ENTRY[4] = '{40, 5, 5, 5};
+
+task automatic table_race(int table_id, bit write, int offset, bit expect_grant, string what);
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  int unsigned beat_cycle;
+  logic [15:0] addr;
+  logic [31:0] old_entry;
+  logic [31:0] new_entry;
+  logic [31:0] stored;
+  bit          locked;
+
+  addr      = TABLE_BASE[table_id][1] + 16'(4 * RACE_ENTRY[table_id]);
+  old_entry = 32'h1357_0A15 ^ 32'(2 * (offset + 4));
+  new_entry = ~old_entry;
+  locked    = expect_grant && (offset >= 1);
+  table_write(table_id, 1'b1, RACE_ENTRY[table_id], old_entry);
+
+  fork
+    begin
+      repeat (offset + 3) next_cycle();
+      apb(write, addr, new_entry);
+    end
+    begin
+      repeat (4) next_cycle();
+      beat_cycle = cycle + 1;
+      pulse_start(granted, slot, number, prof);
+    end
+  join
+  check_eq(apb_done_cycle - apb_waits - beat_cycle, 32'(offset), {what, ": access placement"});
+  check_eq(granted, expect_grant, {what, ": grant"});
+  check_eq(apb_waits, write ? 0 : 1, {what, ": wait states"});
+  check_eq(apb_err, locked, {what, ": PSLVERR"});
+  if (!write) begin
+    check_eq(apb_rdata, locked ? '0 : old_entry & TABLE_MASK[table_id], {what, ": read data"});
+  end
+  if (granted) begin
+    drain_slot(slot);
+  end
+
+  stored = (write && !locked) ? new_entry : old_entry;
+  apb(1'b0, addr, '0);
+  check(!apb_err, {what, ": entry read refused after the frame"});
+  check_eq(apb_rdata, stored & TABLE_MASK[table_id], {what, ": entry"});
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+endtask
+
+function automatic string access_name(bit write);
+  if (write) begin
+    return "write";
+  end
+  return "read";
+endfunction
+
+function automatic string table_name(int table_id);
+  unique case (table_id)
+    0:       return "range window";
+    1:       return "Doppler window";
+    2:       return "calibration";
+    default: return "channel map";
+  endcase
+endfunction
+
+task automatic test_table_race();
+  regions_t    regions;
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+
+  regions = make_regions();
+  reset_dut();
+  configure(make_profile(7, 5, 4'hF, 1), regions);
+
+  // Granted frame
+  for (int t = 0; t < 4; t++) begin
+    for (int w = 1; w >= 0; w--) begin
+      for (int offset = -2; offset <= 4; offset++) begin
+        table_race(t, w[0], offset, 1'b1,
+                   $sformatf("%s bank 1 %s at beat plus %0d", table_name(t),
+                             access_name(w[0]), offset));
+      end
+    end
+  end
+
+  // Frame refused as disabled
+  write_ok(CTRL, 32'h0);
+  for (int t = 0; t < 4; t++) begin
+    for (int w = 1; w >= 0; w--) begin
+      for (int offset = 1; offset <= 2; offset++) begin
+        table_race(t, w[0], offset, 1'b0,
+                   $sformatf("%s bank 1 %s at beat plus %0d, frame disabled", table_name(t),
+                             access_name(w[0]), offset));
+      end
+    end
+  end
+
+  // Frame refused for want of a slot, while both slots hold bank 0
+  write_staging(make_profile(7, 5, 4'h0, 2));
+  write_ok(CTRL, CTRL_ENABLE | CTRL_COMMIT);
+  pulse_start(granted, slot, number, prof);
+  check(granted && !slot, "bank 0 frame in slot 0");
+  pulse_start(granted, slot, number, prof);
+  check(granted && slot, "bank 0 frame in slot 1");
+  write_ok(STAGING + 16'h20, 32'hF);
+  write_ok(CTRL, CTRL_ENABLE | CTRL_COMMIT);
+  for (int t = 0; t < 4; t++) begin
+    for (int w = 1; w >= 0; w--) begin
+      for (int offset = 1; offset <= 2; offset++) begin
+        table_race(t, w[0], offset, 1'b0,
+                   $sformatf("%s bank 1 %s at beat plus %0d, no free slot", table_name(t),
+                             access_name(w[0]), offset));
+      end
+    end
+  end
+  drain_slot(1'b0);
+  drain_slot(1'b1);
+  read_expect(FRAMES_DROPPED, 32);
+endtask
+
+// SIZE WRITE AGAINST A REFUSED FRAME
+// With ENABLE at 0 the frame is refused as disabled, and CUBE_SIZE is
+// written around its beat between a size that holds the cube and one that
+// does not. invalid_config follows the size of the beat's cycle. The offset
+// is the access cycle of the write less the beat cycle.
+task automatic size_race(logic [31:0] from_size, logic [31:0] to_size, bit from_valid,
+                         int offset, string what);
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  int unsigned beat_cycle;
+  logic [31:0] status;
+  bit          valid_at_beat;
+
+  write_ok(CUBE_SIZE, from_size);
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+  fork
+    begin
+      repeat (offset + 3) next_cycle();
+      apb(1'b1, CUBE_SIZE, to_size);
+    end
+    begin
+      repeat (4) next_cycle();
+      beat_cycle = cycle + 1;
+      pulse_start(granted, slot, number, prof);
+    end
+  join
+  check(!apb_err, {what, ": size write refused"});
+  check_eq(apb_done_cycle - beat_cycle, 32'(offset), {what, ": write placement"});
+  check(!granted, {what, ": granted while disabled"});
+  valid_at_beat = (offset <= -1) ? !from_valid : from_valid;
+  read_value(ERR_STATUS, status);
+  check_eq(status[ERR_DISABLED:ERR_INVALID], {2'b10, !valid_at_beat}, {what, ": refusal reasons"});
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+endtask
+
+task automatic test_size_race();
+  regions_t       regions;
+  regions_t       cramped;
+  profile_words_t words;
+
+  regions = make_regions();
+  cramped = regions;
+  cramped.cube_size = 32'h1000;
+  words = make_profile(7, 5, 4'h0, 1);
+  check(reference_valid(words, regions), "regions with the full size are valid");
+  check(!reference_valid(words, cramped), "regions with the cramped size are invalid");
+  reset_dut();
+  configure(words, regions);
+  write_ok(CTRL, 32'h0);
+
+  for (int offset = -3; offset <= 3; offset++) begin
+    size_race(regions.cube_size, cramped.cube_size, 1'b1, offset,
+              $sformatf("CUBE_SIZE made too small at beat plus %0d", offset));
+    size_race(cramped.cube_size, regions.cube_size, 1'b0, offset,
+              $sformatf("CUBE_SIZE made large enough at beat plus %0d", offset));
+  end
+  read_expect(FRAMES_DROPPED, 14);
 endtask

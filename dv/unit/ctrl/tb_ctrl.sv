@@ -120,6 +120,8 @@ module tb_ctrl;
   logic                                pready;
   logic                                pslverr;
   logic                                irq;
+  logic                                frame_beat = 1'b0;
+  logic                                frame_start_next = 1'b0;
   logic                                frame_start = 1'b0;
   logic                                frame_grant;
   logic                                frame_slot;
@@ -404,21 +406,29 @@ module tb_ctrl;
     rst_n = 1'b1;
   endtask
 
+  // FRAME REQUEST PIPELINE
+  // Tests raise frame_beat in the cycle of a frame-start beat. The ingress
+  // stages follow it, so the request comes FRAME_REQ_LATENCY cycles later.
+  always @(posedge clk) begin
+    frame_start_next <= frame_beat;
+    frame_start      <= frame_start_next;
+  end
+
   // UNIT-SIDE EVENTS, ONE CYCLE EACH
-  // A request stands for a frame-start beat in the first cycle after the call,
-  // and comes FRAME_REQ_LATENCY cycles after it as it would from the ingress.
+  // A request stands for a frame-start beat in the first cycle after the call
   task automatic pulse_start(output bit granted, output bit slot, output logic [15:0] number,
                              output profile_t prof);
       next_cycle();
-    repeat (FRAME_REQ_LATENCY) next_cycle();
-    frame_start = 1'b1;
+    frame_beat = 1'b1;
+    next_cycle();
+    frame_beat = 1'b0;
+    repeat (FRAME_REQ_LATENCY - 1) next_cycle();
     sample();
     granted = frame_grant;
     slot    = frame_slot;
     number  = frame_num;
     prof    = frame_prof;
     next_cycle();
-    frame_start = 1'b0;
   endtask
 
   task automatic pulse_abort(bit slot, abort_reason_t reason = '{overflow: 1'b0, early_start: 1'b1},
@@ -669,6 +679,8 @@ module tb_ctrl;
       "commit_race": test_commit_race();
       "request_race": test_request_race();
       "region_race": test_region_race();
+      "table_race":  test_table_race();
+      "size_race":   test_size_race();
       "grant":       test_grant();
       "slots":       test_slots();
       "tables":      test_tables();
