@@ -314,23 +314,22 @@ module sgr_ctrl
 
   // FRAME PROFILE AND ENABLE
   // A frame request reaches the sequencer FRAME_REQ_LATENCY cycles after its
-  // first frame-start beat, so the sequencer and the profile check take the
-  // committed profile and CTRL.ENABLE from that many cycles back. A commit or
-  // ENABLE write in or after the beat's cycle then misses the frame, while the
-  // readback shows it at once.
+  // first frame-start beat, so the sequencer takes the committed profile and
+  // CTRL.ENABLE from that many cycles back, and the checks deliver their
+  // verdict on the profile and regions of that cycle. A commit, ENABLE or
+  // region write in or after the beat's cycle then misses the frame, while
+  // the readback shows it at once.
   profile_t [FRAME_REQ_LATENCY-1:0] history_q;
   profile_t [  FRAME_REQ_LATENCY:0] history;
   profile_t                         frame_committed;
-  profile_t                         frame_committed_next;
   logic     [FRAME_REQ_LATENCY-1:0] enable_history_q;
   logic     [  FRAME_REQ_LATENCY:0] enable_history;
   logic                             frame_enable;
 
-  assign history              = {history_q, committed};
-  assign frame_committed      = history[FRAME_REQ_LATENCY];
-  assign frame_committed_next = history[FRAME_REQ_LATENCY-1];
-  assign enable_history       = {enable_history_q, enable};
-  assign frame_enable         = enable_history[FRAME_REQ_LATENCY];
+  assign history         = {history_q, committed};
+  assign frame_committed = history[FRAME_REQ_LATENCY];
+  assign enable_history  = {enable_history_q, enable};
+  assign frame_enable    = enable_history[FRAME_REQ_LATENCY];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,16 +342,16 @@ module sgr_ctrl
   end
 
   sgr_ctrl_check u_check (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .profile_next_i(frame_committed_next),
-    .cube_base_i   (cube_base),
-    .cube_size_i   (cube_size),
-    .power_base_i  (power_base),
-    .power_size_i  (power_size),
-    .ring_base_i   (ring_base_o),
-    .ring_size_i   (ring_size_o),
-    .valid_o       (config_valid)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .profile_i   (committed),
+    .cube_base_i (cube_base),
+    .cube_size_i (cube_size),
+    .power_base_i(power_base),
+    .power_size_i(power_size),
+    .ring_base_i (ring_base_o),
+    .ring_size_i (ring_size_o),
+    .valid_o     (config_valid)
   );
 
   sgr_ctrl_seq u_seq (
@@ -441,7 +440,7 @@ module sgr_ctrl
   `SGR_ASSERT(regions_settled, frame_grant_o |-> $stable(regions) && $past($stable(regions)))
   `SGR_ASSERT(frame_profile_delayed, frame_committed == $past(committed, FRAME_REQ_LATENCY))
   `SGR_ASSERT(frame_enable_delayed, frame_enable == $past(enable, FRAME_REQ_LATENCY))
-  `SGR_ASSERT_INIT(request_latency_legal, FRAME_REQ_LATENCY >= 1)
+  `SGR_ASSERT_INIT(request_latency_legal, FRAME_REQ_LATENCY == 2)  // depth of the region check
   `SGR_ASSERT_KNOWN(frame_grant_known, frame_grant_o)
   `SGR_ASSERT_KNOWN(irq_known, irq_o)
 

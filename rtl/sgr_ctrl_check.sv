@@ -4,14 +4,14 @@ module sgr_ctrl_check
 (
   input  logic            clk_i,
   input  logic            rst_ni,
-  input  profile_t        profile_next_i,  // frame-side committed profile of the next cycle
+  input  profile_t        profile_i,     // committed profile
   input  addr_t    [ 1:0] cube_base_i,
   input  logic     [31:0] cube_size_i,
   input  addr_t    [ 1:0] power_base_i,
   input  logic     [31:0] power_size_i,
   input  addr_t           ring_base_i,
   input  logic     [31:0] ring_size_i,
-  output logic            valid_o
+  output logic            valid_o        // profile and regions of two cycles back
 );
 
   `include "sgr_assert.svh"
@@ -144,26 +144,33 @@ module sgr_ctrl_check
   endfunction
 
   // PROFILE CHECKS
-  // Both bits are taken from the profile the sequencer will see after this
-  // cycle, so they always match the profile it sees.
+  // The profile and both sizes are checked in one cycle and the verdict is
+  // delayed by a second register, so it matches the region checks of the
+  // same cycle.
+  logic legal_next_q;
+  logic fits_next_q;
   logic legal_q;
   logic fits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      legal_q <= 1'b0;
-      fits_q  <= 1'b0;
+      legal_next_q <= 1'b0;
+      fits_next_q  <= 1'b0;
+      legal_q      <= 1'b0;
+      fits_q       <= 1'b0;
     end else begin
-      legal_q <= profile_legal(profile_next_i);
-      fits_q <= profile_fits(
-          profile_next_i.n_log2,
-          profile_next_i.l_log2,
-          profile_next_i.compress,
-          profile_next_i.mimo == MIMO_DDM,
-          profile_next_i.ddm_bands,
+      legal_next_q <= profile_legal(profile_i);
+      fits_next_q <= profile_fits(
+          profile_i.n_log2,
+          profile_i.l_log2,
+          profile_i.compress,
+          profile_i.mimo == MIMO_DDM,
+          profile_i.ddm_bands,
           cube_size_i,
           power_size_i
       );
+      legal_q <= legal_next_q;
+      fits_q <= fits_next_q;
     end
   end
 
