@@ -19,6 +19,7 @@ module sgr_ctrl
   output logic pslverr_o,
   output logic irq_o,
   // FRAME START FROM INGRESS
+  input logic frame_start_next_i,  // frame_start_i of the next cycle
   input logic frame_start_i,
   output logic frame_grant_o,
   output logic frame_slot_o,
@@ -119,6 +120,8 @@ module sgr_ctrl
   logic        [       31:0] power_size;
 
   // SEQUENCER EVENTS
+  logic                      config_valid_next;
+  logic                      frame_grant_next;
   slot_state_e [        1:0] slot_state;
   logic                      refuse;
   logic        [        2:0] refuse_reason;
@@ -318,18 +321,23 @@ module sgr_ctrl
   // CTRL.ENABLE from that many cycles back, and the checks deliver their
   // verdict on the profile and regions of that cycle. A commit, ENABLE or
   // region write in or after the beat's cycle then misses the frame, while
-  // the readback shows it at once.
+  // the readback shows it at once. The early grant decision takes the same
+  // state one cycle sooner.
   profile_t [FRAME_REQ_LATENCY-1:0] history_q;
   profile_t [  FRAME_REQ_LATENCY:0] history;
   profile_t                         frame_committed;
+  profile_t                         frame_committed_next;
   logic     [FRAME_REQ_LATENCY-1:0] enable_history_q;
   logic     [  FRAME_REQ_LATENCY:0] enable_history;
   logic                             frame_enable;
+  logic                             frame_enable_next;
 
-  assign history         = {history_q, committed};
-  assign frame_committed = history[FRAME_REQ_LATENCY];
-  assign enable_history  = {enable_history_q, enable};
-  assign frame_enable    = enable_history[FRAME_REQ_LATENCY];
+  assign history              = {history_q, committed};
+  assign frame_committed      = history[FRAME_REQ_LATENCY];
+  assign frame_committed_next = history[FRAME_REQ_LATENCY-1];
+  assign enable_history       = {enable_history_q, enable};
+  assign frame_enable         = enable_history[FRAME_REQ_LATENCY];
+  assign frame_enable_next    = enable_history[FRAME_REQ_LATENCY-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,6 +359,7 @@ module sgr_ctrl
     .power_size_i(power_size),
     .ring_base_i (ring_base_o),
     .ring_size_i (ring_size_o),
+    .valid_next_o(config_valid_next),
     .valid_o     (config_valid)
   );
 
@@ -362,6 +371,10 @@ module sgr_ctrl
     .committed_i       (frame_committed),
     .cube_base_i       (cube_base),
     .power_base_i      (power_base),
+    .frame_start_next_i(frame_start_next_i),
+    .enable_next_i     (frame_enable_next),
+    .valid_next_i      (config_valid_next),
+    .frame_grant_next_o(frame_grant_next),
     .frame_start_i     (frame_start_i),
     .frame_grant_o     (frame_grant_o),
     .frame_slot_o      (frame_slot_o),
@@ -405,6 +418,10 @@ module sgr_ctrl
     .rst_ni      (rst_ni),
     .slot_state_i(slot_state),
     .ctx_i       (ctx_o),
+    .grant_next_i(frame_grant_next),
+    .next_prof_i (frame_committed_next),
+    .grant_i     (frame_grant_o),
+    .grant_prof_i(frame_prof_o),
     .apb_en_i    (table_en),
     .apb_write_i (table_write),
     .apb_table_i (table_id),
@@ -438,6 +455,8 @@ module sgr_ctrl
   assign regions = {cube_base, cube_size, power_base, power_size, ring_base_o, ring_size_o};
 
   `SGR_ASSERT(regions_settled, frame_grant_o |-> $stable(regions) && $past($stable(regions)))
+  `SGR_ASSERT(regions_held_while_enabled, enable |-> $stable(regions))
+  `SGR_ASSERT(grant_foretold, frame_grant_o == $past(frame_grant_next))
   `SGR_ASSERT(frame_profile_delayed, frame_committed == $past(committed, FRAME_REQ_LATENCY))
   `SGR_ASSERT(frame_enable_delayed, frame_enable == $past(enable, FRAME_REQ_LATENCY))
   `SGR_ASSERT_INIT(request_latency_legal, FRAME_REQ_LATENCY == 2)  // depth of the region check

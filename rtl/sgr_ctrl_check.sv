@@ -11,6 +11,7 @@ module sgr_ctrl_check
   input  logic     [31:0] power_size_i,
   input  addr_t           ring_base_i,
   input  logic     [31:0] ring_size_i,
+  output logic            valid_next_o,  // valid_o of the next cycle while ENABLE is set
   output logic            valid_o        // profile and regions of two cycles back
 );
 
@@ -227,7 +228,11 @@ module sgr_ctrl_check
     end
   end
 
-  assign valid_o = legal_q && fits_q && regions_ok_q;
+  // The early verdict takes the region checks one cycle older. Region
+  // registers are not written in the cycle before ENABLE is seen set, so the
+  // two agree whenever ENABLE is set.
+  assign valid_next_o = legal_next_q && fits_next_q && regions_ok_q;
+  assign valid_o      = legal_q && fits_q && regions_ok_q;
 
   // ASSERTIONS
   `SGR_ASSERT_KNOWN(valid_known, valid_o)

@@ -11,6 +11,10 @@ module sgr_ctrl_seq
   input addr_t [1:0] cube_base_i,
   input addr_t [1:0] power_base_i,
   // FRAME REQUEST
+  input logic frame_start_next_i,  // frame_start_i of the next cycle
+  input logic enable_next_i,  // enable_i of the next cycle
+  input logic valid_next_i,  // config_valid_i of the next cycle while ENABLE is set
+  output logic frame_grant_next_o,  // frame_grant_o of the next cycle
   input logic frame_start_i,
   output logic frame_grant_o,
   output logic frame_slot_o,
@@ -113,6 +117,16 @@ module sgr_ctrl_seq
   assign frame_prof_o    = committed_i;
   assign refuse_o        = frame_start_i && !frame_grant_o;
   assign refuse_reason_o = refuse_o ? {disabled, no_slot, invalid} : 3'b000;
+
+  // GRANT OF THE NEXT CYCLE
+  // The same decision one cycle ahead, on the slots that the history will
+  // hold for the next request. It locks the frame's table banks a cycle
+  // before its grant.
+  logic [1:0] free_next;
+
+  assign free_next = free_history[FRAME_REQ_LATENCY-1] & ~taken;
+  assign frame_grant_next_o = frame_start_next_i && enable_next_i && valid_next_i
+                           && (free_next != 2'b00);
 
   // DOPPLER COMPLETION
   logic [1:0] complete;

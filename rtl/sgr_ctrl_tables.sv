@@ -8,6 +8,10 @@ module sgr_ctrl_tables
   input logic rst_ni,
   input slot_state_e [1:0] slot_state_i,
   input frame_ctx_t [1:0] ctx_i,
+  input logic grant_next_i,  // frame granted in the next cycle
+  input profile_t next_prof_i,
+  input logic grant_i,
+  input profile_t grant_prof_i,
   // APB PORT
   input logic apb_en_i,
   input logic apb_write_i,
@@ -46,21 +50,45 @@ module sgr_ctrl_tables
   localparam logic [15:0] MAP_FIELDS = 16'h8F3F;  // valid, row, column
 
   // BANKS IN USE
+  // Only the bank fields take part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NUM_TABLES-1:0][1:0] banks_of(profile_t prof);
+    logic [NUM_TABLES-1:0][1:0] banks;
+    banks                             = '0;
+    banks[TABLE_RWIN][prof.rwin_bank] = 1'b1;
+    banks[TABLE_DWIN][prof.dwin_bank] = 1'b1;
+    banks[TABLE_CAL][prof.cal_bank]   = 1'b1;
+    banks[TABLE_MAP][prof.map_bank]   = 1'b1;
+    return banks;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [NUM_TABLES-1:0][1:0] busy;
+  logic [NUM_TABLES-1:0][1:0] locked;
 
   always_comb begin
     busy = '0;
     for (int s = 0; s < 2; s++) begin
       if (slot_state_i[s] != SLOT_FREE) begin
-        busy[TABLE_RWIN][ctx_i[s].prof.rwin_bank] = 1'b1;
-        busy[TABLE_DWIN][ctx_i[s].prof.dwin_bank] = 1'b1;
-        busy[TABLE_CAL][ctx_i[s].prof.cal_bank]   = 1'b1;
-        busy[TABLE_MAP][ctx_i[s].prof.map_bank]   = 1'b1;
+        busy = busy | banks_of(ctx_i[s].prof);
       end
     end
   end
 
-  assign apb_locked_o = busy[apb_table_i][apb_bank_i];
+  // A frame locks its banks for APB from the cycle after its beat, two
+  // cycles before its slot leaves FREE. The unit ports keep following the
+  // slot states, because no unit reads for a frame before that.
+  always_comb begin
+    locked = busy;
+    if (grant_next_i) begin
+      locked = locked | banks_of(next_prof_i);
+    end
+    if (grant_i) begin
+      locked = locked | banks_of(grant_prof_i);
+    end
+  end
+
+  assign apb_locked_o = locked[apb_table_i][apb_bank_i];
 
   // APB SELECT
   logic [NUM_TABLES-1:0] apb_en;

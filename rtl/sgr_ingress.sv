@@ -13,6 +13,7 @@ module sgr_ingress
   input logic [NUM_PORTS-1:0][AXIS_USER_W-1:0] s_axis_tuser_i,
   input logic [NUM_PORTS-1:0] s_axis_tlast_i,
   // FRAME START, ANSWERED IN THE SAME CYCLE
+  output logic frame_start_next_o,  // frame_start_o of the next cycle
   output logic frame_start_o,
   input logic frame_grant_i,
   input logic frame_slot_i,
@@ -102,13 +103,14 @@ module sgr_ingress
   end
 
   // The reset comes from the synchronizer flops, so TREADY is a registered signal
-  assign s_axis_tready_o = {NUM_PORTS{rst_ni}};
+  assign s_axis_tready_o    = {NUM_PORTS{rst_ni}};
 
   // FRAME REQUEST
   // A port asks for a frame on a frame-start beat unless another port has
   // already started a newer frame that this port has not entered yet.
-  assign request_active  = |b_request_q;
-  assign frame_start_o   = request_active;
+  assign request_active     = |b_request_q;
+  assign frame_start_o      = request_active;
+  assign frame_start_next_o = |a_request;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_request
     logic behind;
@@ -415,6 +417,8 @@ module sgr_ingress
   end
 
   `SGR_ASSERT(request_latency, (b_request_q & ~$past(start_accepted, FRAME_REQ_LATENCY)) == '0)
+  `SGR_ASSERT(request_foretold, frame_start_o == $past(frame_start_next_o))
+  `SGR_ASSERT_KNOWN(frame_start_next_known, frame_start_next_o)
   `SGR_ASSERT_KNOWN(frame_start_known, frame_start_o)
 
 endmodule

@@ -62,6 +62,7 @@ module sgr_top
   logic                                           rst_n;
 
   // FRAME HANDSHAKES
+  logic                                           frame_start_next;
   logic                                           frame_start;
   logic                                           frame_grant;
   logic                                           frame_slot;
@@ -215,6 +216,7 @@ module sgr_top
     .s_axis_tdata_i      (s_axis_tdata_i),
     .s_axis_tuser_i      (s_axis_tuser_i),
     .s_axis_tlast_i      (s_axis_tlast_i),
+    .frame_start_next_o  (frame_start_next),
     .frame_start_o       (frame_start),
     .frame_grant_i       (frame_grant),
     .frame_slot_i        (frame_slot),
@@ -497,6 +499,7 @@ module sgr_top
     .pready_o            (pready_o),
     .pslverr_o           (pslverr_o),
     .irq_o               (irq_o),
+    .frame_start_next_i  (frame_start_next),
     .frame_start_i       (frame_start),
     .frame_grant_o       (frame_grant),
     .frame_slot_o        (frame_slot),

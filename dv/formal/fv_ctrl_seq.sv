@@ -8,6 +8,9 @@ module fv_ctrl_seq
   input profile_t               committed_i,
   input addr_t      [      1:0] cube_base_i,
   input addr_t      [      1:0] power_base_i,
+  input logic                   frame_start_next_i,
+  input logic                   enable_next_i,
+  input logic                   valid_next_i,
   input logic                   frame_start_i,
   input logic                   frame_abort_i,
   input logic                   frame_abort_slot_i,
@@ -31,6 +34,7 @@ module fv_ctrl_seq
   input err_flags_t [      2:0] err_flags_i
 );
 
+  logic                                 frame_grant_next;
   logic                                 frame_grant;
   logic                                 frame_slot;
   logic        [FRAME_W-1:0]            frame_num;
@@ -55,6 +59,10 @@ module fv_ctrl_seq
     .committed_i       (committed_i),
     .cube_base_i       (cube_base_i),
     .power_base_i      (power_base_i),
+    .frame_start_next_i(frame_start_next_i),
+    .enable_next_i     (enable_next_i),
+    .valid_next_i      (valid_next_i),
+    .frame_grant_next_o(frame_grant_next),
     .frame_start_i     (frame_start_i),
     .frame_grant_o     (frame_grant),
     .frame_slot_o      (frame_slot),
@@ -193,6 +201,21 @@ module fv_ctrl_seq
 
   assign free_at_beat = free_back_q[1] & ~granted_back_q[1] & ~granted_back_q[0];
 
+  // NEXT-CYCLE INPUTS
+  // They lead the request inputs by one cycle, except the validity while
+  // ENABLE is 0.
+  logic start_next_q;
+  logic enable_next_q;
+  logic valid_next_q;
+  logic grant_next_q;
+
+  always_ff @(posedge clk_i) begin
+    start_next_q  <= frame_start_next_i;
+    enable_next_q <= enable_next_i;
+    valid_next_q  <= valid_next_i;
+    grant_next_q  <= frame_grant_next;
+  end
+
   // ENVIRONMENT
   logic [1:0] writing;
   logic [1:0] draining;
@@ -206,7 +229,15 @@ module fv_ctrl_seq
 
   always_comb begin
     assume (rst_ni == past_valid_q);
+    if (!rst_ni) begin
+      assume (!frame_start_i && !frame_start_next_i);
+    end
     if (rst_ni) begin
+      assume (frame_start_i == start_next_q);
+      assume (enable_i == enable_next_q);
+      if (enable_i) begin
+        assume (config_valid_i == valid_next_q);
+      end
       if (frame_start_i && config_valid_i) begin
         assume (committed_i.n_log2 >= NLOG2_W'(7) && committed_i.n_log2 <= NLOG2_W'(RANGE_W));
       end
@@ -253,6 +284,7 @@ module fv_ctrl_seq
         assert (frame_grant);
       end
       assert ((free_at_beat & ~free_now) == 2'b00);
+      assert (frame_grant == grant_next_q);
       if (dop_frame_valid) begin
         assert (slot_state[dop_frame_slot] == SLOT_BACK);
         assert (!aborted_q[dop_frame_slot] && !taken_q[dop_frame_slot]);
@@ -287,6 +319,8 @@ module fv_ctrl_seq
       cover (dop_frame_valid && other_waiting && dop_frame_slot);
       cover (slot_state == {SLOT_BACK, SLOT_BACK} && taken_q == 2'b00);
       cover (frame_grant && draining[!frame_slot]);
+      cover (frame_grant && frame_grant_next);
+      cover (frame_start_next_i && enable_next_i && valid_next_i && !frame_grant_next);
       cover (frame_start_i && enable_i && config_valid_i && free_now != 2'b00
              && free_at_beat == 2'b00);
     end

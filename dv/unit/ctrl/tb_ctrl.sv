@@ -211,6 +211,7 @@ module tb_ctrl;
     .pready_o          (pready),
     .pslverr_o         (pslverr),
     .irq_o             (irq),
+    .frame_start_next_i(frame_start_next),
     .frame_start_i     (frame_start),
     .frame_grant_o     (frame_grant),
     .frame_slot_o      (frame_slot),

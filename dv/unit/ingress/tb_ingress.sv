@@ -24,6 +24,7 @@ module tb_ingress;
   logic       [NUM_PORTS-1:0][AXIS_DATA_W-1:0] tdata;
   logic       [NUM_PORTS-1:0][AXIS_USER_W-1:0] tuser;
   logic       [NUM_PORTS-1:0]                  tlast;
+  logic                                        frame_start_next;
   logic                                        frame_start;
   logic                                        frame_grant;
   logic                                        frame_slot;
@@ -53,6 +54,7 @@ module tb_ingress;
     .s_axis_tdata_i    (tdata),
     .s_axis_tuser_i    (tuser),
     .s_axis_tlast_i    (tlast),
+    .frame_start_next_o(frame_start_next),
     .frame_start_o     (frame_start),
     .frame_grant_i     (frame_grant),
     .frame_slot_i      (frame_slot),
@@ -145,6 +147,30 @@ module tb_ingress;
         slot_busy[frame_abort_slot] <= 1'b0;
       end
     end
+  end
+
+  // EARLY REQUEST
+  // frame_start_next announces every request one cycle ahead. It stays low
+  // for a frame-start beat with which a port joins a frame already asked for.
+  logic start_next_q = 1'b0;
+  int   requests_foretold = 0;
+  int   joins_unannounced = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (frame_start !== start_next_q) begin
+        fail($sformatf("frame_start %b after frame_start_next %b", frame_start, start_next_q));
+      end
+      if (frame_start_next) begin
+        requests_foretold++;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (u_dut.a_valid_q[p] && u_dut.a_user_q[p][TUSER_FRAME_BIT] && !u_dut.a_request[p]) begin
+          joins_unannounced++;
+        end
+      end
+    end
+    start_next_q <= frame_start_next;
   end
 
   // SAMPLE DATA
@@ -1638,6 +1664,11 @@ module tb_ingress;
     $display(
         "%0d chirps checked, %0d beats of aborted frames skipped, %0d frames ended, %0d aborted",
         chirps_checked, beats_skipped, got_ends.size(), got_aborts.size());
+    $display("%0d requests announced a cycle ahead, %0d joining frame starts without one",
+             requests_foretold, joins_unannounced);
+    if (requests_foretold != stub_requests) begin
+      fail($sformatf("%0d requests announced for %0d requests", requests_foretold, stub_requests));
+    end
     if (busy) fail("busy after the last frame");
     if (errors == 0) begin
       $display("TEST PASSED");
