@@ -72,20 +72,22 @@ module sgr_ingress
 
   logic [NUM_PORTS-1:0]                  a_request;
   logic [NUM_PORTS-1:0] behind_q, behind_d;  // port has not yet entered the latest frame
-  logic request_active;
+  logic request_active_q;  // OR of b_request_q, a flop of its own so frame_start_o is registered
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q   <= '0;
-      b_valid_q   <= '0;
+      a_valid_q <= '0;
+      b_valid_q <= '0;
       b_request_q <= '0;
-      c_valid_q   <= '0;
+      request_active_q <= 1'b0;
+      c_valid_q <= '0;
       c_request_q <= '0;
     end else begin
-      a_valid_q   <= s_axis_tvalid_i & s_axis_tready_o;
-      b_valid_q   <= a_valid_q;
+      a_valid_q <= s_axis_tvalid_i & s_axis_tready_o;
+      b_valid_q <= a_valid_q;
       b_request_q <= a_request;
-      c_valid_q   <= b_valid_q;
+      request_active_q <= |a_request;
+      c_valid_q <= b_valid_q;
       c_request_q <= b_request_q;
     end
   end
@@ -108,13 +110,12 @@ module sgr_ingress
   // FRAME REQUEST
   // A port asks for a frame on a frame-start beat unless another port has
   // already started a newer frame that this port has not entered yet.
-  assign request_active     = |b_request_q;
-  assign frame_start_o      = request_active;
+  assign frame_start_o      = request_active_q;
   assign frame_start_next_o = |a_request;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_request
     logic behind;
-    assign behind = behind_q[p] || (request_active && !b_request_q[p]);
+    assign behind = behind_q[p] || (request_active_q && !b_request_q[p]);
     assign a_request[p] = a_valid_q[p] && a_user_q[p][TUSER_FRAME_BIT] && !behind;
   end
 
@@ -292,7 +293,7 @@ module sgr_ingress
         behind_d[p] = 1'b0;
       end
     end
-    if (request_active) begin
+    if (request_active_q) begin
       behind_d = ~b_request_q;
     end
   end
@@ -417,6 +418,7 @@ module sgr_ingress
   end
 
   `SGR_ASSERT(request_latency, (b_request_q & ~$past(start_accepted, FRAME_REQ_LATENCY)) == '0)
+  `SGR_ASSERT(request_active_is_or, request_active_q == |b_request_q)
   `SGR_ASSERT(request_foretold, frame_start_o == $past(frame_start_next_o))
   `SGR_ASSERT_KNOWN(frame_start_next_known, frame_start_next_o)
   `SGR_ASSERT_KNOWN(frame_start_known, frame_start_o)

@@ -26,30 +26,30 @@ set registered_inputs(sgr_cfar) {
   rst_ni ctx_i pow_i[34] pow_i[35] pow_i[36] pow_i[37] pow_i[38] pow_i[39] pow_i[40] pow_i[41]
   det_ready_i
 }
-# sgr_ctrl: 1173 registered outputs, 143 logic, 1228 registered inputs, 16 logic
+# sgr_ctrl: 1173 registered outputs, 143 logic, 1229 registered inputs, 16 logic
 set registered_outputs(sgr_ctrl) {
   frame_num_o frame_prof_o ctx_o slot_err_o slot_sat_o slot_runs_o wm_o ring_base_o ring_size_o
   ring_rd_ptr_o
 }
 set registered_inputs(sgr_ctrl) {
-  rst_ni frame_abort_i frame_abort_slot_i frame_abort_reason_i frame_abort_flags_i frame_end_i
-  frame_end_slot_i frame_end_sat_i front_done_i front_done_slot_i abort_done_i abort_done_slot_i
-  wm_valid_i wm_slot_i wm_count_i snap_done_i snap_done_slot_i hdr_done_slot_i err_valid_i[0]
-  err_valid_i[1] err_valid_i[2] err_slot_i[0] err_slot_i[1] err_slot_i[2] err_flags_i[0]
-  err_flags_i[1] err_flags_i[2] err_flags_i[3] err_flags_i[4] err_flags_i[5] err_flags_i[6]
-  err_flags_i[7] err_flags_i[8] err_flags_i[9] err_flags_i[10] err_flags_i[11] err_flags_i[12]
-  err_flags_i[13] err_flags_i[14] err_flags_i[15] err_flags_i[16] err_flags_i[17] err_flags_i[18]
-  err_flags_i[19] err_flags_i[20] err_flags_i[21] err_flags_i[22] err_flags_i[23] err_flags_i[24]
-  err_flags_i[25] err_flags_i[26] err_flags_i[27] err_flags_i[28] err_flags_i[29] err_flags_i[30]
-  err_flags_i[31] err_flags_i[32] err_flags_i[33] err_flags_i[34] err_flags_i[35] err_flags_i[36]
-  err_flags_i[37] err_flags_i[38] err_flags_i[39] err_flags_i[40] err_flags_i[41] err_flags_i[42]
-  err_flags_i[43] err_flags_i[44] err_flags_i[45] err_flags_i[46] err_flags_i[47] err_flags_i[48]
-  err_flags_i[50] err_flags_i[51] err_flags_i[52] err_flags_i[53] err_flags_i[54] err_flags_i[55]
-  err_flags_i[57] err_flags_i[58] err_flags_i[59] err_flags_i[60] err_flags_i[61] err_flags_i[62]
-  err_flags_i[63] ecc_event_i repair_count_valid_i repair_count_i ring_wr_ptr_i mem_err_valid_i
-  mem_err_write_i mem_err_client_i mem_err_resp_i mem_err_addr_i mem_stat_beats_i mem_stat_bursts_i
-  mem_stat_active_i sat_count_i dropped_beats_i excess_chirps_i rwin_addr_i dwin_bank_i dwin_addr_i
-  cal_rd_en_i cal_addr_i map_rd_en_i map_addr_i
+  rst_ni frame_start_i frame_abort_i frame_abort_slot_i frame_abort_reason_i frame_abort_flags_i
+  frame_end_i frame_end_slot_i frame_end_sat_i front_done_i front_done_slot_i abort_done_i
+  abort_done_slot_i wm_valid_i wm_slot_i wm_count_i snap_done_i snap_done_slot_i hdr_done_slot_i
+  err_valid_i[0] err_valid_i[1] err_valid_i[2] err_slot_i[0] err_slot_i[1] err_slot_i[2]
+  err_flags_i[0] err_flags_i[1] err_flags_i[2] err_flags_i[3] err_flags_i[4] err_flags_i[5]
+  err_flags_i[6] err_flags_i[7] err_flags_i[8] err_flags_i[9] err_flags_i[10] err_flags_i[11]
+  err_flags_i[12] err_flags_i[13] err_flags_i[14] err_flags_i[15] err_flags_i[16] err_flags_i[17]
+  err_flags_i[18] err_flags_i[19] err_flags_i[20] err_flags_i[21] err_flags_i[22] err_flags_i[23]
+  err_flags_i[24] err_flags_i[25] err_flags_i[26] err_flags_i[27] err_flags_i[28] err_flags_i[29]
+  err_flags_i[30] err_flags_i[31] err_flags_i[32] err_flags_i[33] err_flags_i[34] err_flags_i[35]
+  err_flags_i[36] err_flags_i[37] err_flags_i[38] err_flags_i[39] err_flags_i[40] err_flags_i[41]
+  err_flags_i[42] err_flags_i[43] err_flags_i[44] err_flags_i[45] err_flags_i[46] err_flags_i[47]
+  err_flags_i[48] err_flags_i[50] err_flags_i[51] err_flags_i[52] err_flags_i[53] err_flags_i[54]
+  err_flags_i[55] err_flags_i[57] err_flags_i[58] err_flags_i[59] err_flags_i[60] err_flags_i[61]
+  err_flags_i[62] err_flags_i[63] ecc_event_i repair_count_valid_i repair_count_i ring_wr_ptr_i
+  mem_err_valid_i mem_err_write_i mem_err_client_i mem_err_resp_i mem_err_addr_i mem_stat_beats_i
+  mem_stat_bursts_i mem_stat_active_i sat_count_i dropped_beats_i excess_chirps_i rwin_addr_i
+  dwin_bank_i dwin_addr_i cal_rd_en_i cal_addr_i map_rd_en_i map_addr_i
 }
 # sgr_cube_writer: 95 registered outputs, 290 logic, 828 registered inputs, 21 logic
 set registered_outputs(sgr_cube_writer) {
@@ -75,13 +75,13 @@ set registered_outputs(sgr_doppler) {
 set registered_inputs(sgr_doppler) {
   rst_ni ctx_i wr_done_i wr_err_i rd_resp_valid_i rd_resp_i
 }
-# sgr_ingress: 433 registered outputs, 251 logic, 254 registered inputs, 22 logic
+# sgr_ingress: 434 registered outputs, 251 logic, 254 registered inputs, 22 logic
 set registered_outputs(sgr_ingress) {
-  frame_abort_o frame_abort_slot_o frame_abort_num_o frame_abort_reason_o frame_abort_flags_o
-  frame_end_o frame_end_slot_o frame_end_sat_o sat_count_o dropped_beats_o excess_chirps_o
-  err_flags_o[0] err_flags_o[2] err_flags_o[3] err_flags_o[4] err_flags_o[5] err_flags_o[6]
-  err_flags_o[7] err_flags_o[9] err_flags_o[10] err_flags_o[11] err_flags_o[12] err_flags_o[13]
-  err_flags_o[14] err_flags_o[15] ecc_event_o
+  frame_start_o frame_abort_o frame_abort_slot_o frame_abort_num_o frame_abort_reason_o
+  frame_abort_flags_o frame_end_o frame_end_slot_o frame_end_sat_o sat_count_o dropped_beats_o
+  excess_chirps_o err_flags_o[0] err_flags_o[2] err_flags_o[3] err_flags_o[4] err_flags_o[5]
+  err_flags_o[6] err_flags_o[7] err_flags_o[9] err_flags_o[10] err_flags_o[11] err_flags_o[12]
+  err_flags_o[13] err_flags_o[14] err_flags_o[15] ecc_event_o
 }
 set registered_inputs(sgr_ingress) {
   rst_ni frame_num_i frame_prof_i
