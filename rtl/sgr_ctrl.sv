@@ -122,6 +122,7 @@ module sgr_ctrl
   // SEQUENCER EVENTS
   logic                      config_valid_next;
   logic                      frame_grant_next;
+  logic                      grant_ready_next;
   slot_state_e [        1:0] slot_state;
   logic                      refuse;
   logic        [        2:0] refuse_reason;
@@ -375,6 +376,7 @@ module sgr_ctrl
     .enable_next_i     (frame_enable_next),
     .valid_next_i      (config_valid_next),
     .frame_grant_next_o(frame_grant_next),
+    .grant_ready_next_o(grant_ready_next),
     .frame_start_i     (frame_start_i),
     .frame_grant_o     (frame_grant_o),
     .frame_slot_o      (frame_slot_o),
@@ -414,38 +416,39 @@ module sgr_ctrl
   );
 
   sgr_ctrl_tables u_tables (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .slot_state_i(slot_state),
-    .ctx_i       (ctx_o),
-    .grant_next_i(frame_grant_next),
-    .next_prof_i (frame_committed_next),
-    .grant_i     (frame_grant_o),
-    .grant_prof_i(frame_prof_o),
-    .apb_en_i    (table_en),
-    .apb_write_i (table_write),
-    .apb_table_i (table_id),
-    .apb_bank_i  (table_bank),
-    .apb_index_i (table_index),
-    .apb_wdata_i (table_wdata),
-    .apb_rdata_o (table_rdata),
-    .apb_locked_o(table_locked),
-    .rwin_rd_en_i(rwin_rd_en_i),
-    .rwin_bank_i (rwin_bank_i),
-    .rwin_addr_i (rwin_addr_i),
-    .rwin_data_o (rwin_data_o),
-    .dwin_rd_en_i(dwin_rd_en_i),
-    .dwin_bank_i (dwin_bank_i),
-    .dwin_addr_i (dwin_addr_i),
-    .dwin_data_o (dwin_data_o),
-    .cal_rd_en_i (cal_rd_en_i),
-    .cal_bank_i  (cal_bank_i),
-    .cal_addr_i  (cal_addr_i),
-    .cal_data_o  (cal_data_o),
-    .map_rd_en_i (map_rd_en_i),
-    .map_bank_i  (map_bank_i),
-    .map_addr_i  (map_addr_i),
-    .map_data_o  (map_data_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .slot_state_i      (slot_state),
+    .ctx_i             (ctx_o),
+    .request_next_i    (frame_start_next_i),
+    .grant_ready_next_i(grant_ready_next),
+    .next_prof_i       (frame_committed_next),
+    .grant_i           (frame_grant_o),
+    .grant_prof_i      (frame_prof_o),
+    .apb_en_i          (table_en),
+    .apb_write_i       (table_write),
+    .apb_table_i       (table_id),
+    .apb_bank_i        (table_bank),
+    .apb_index_i       (table_index),
+    .apb_wdata_i       (table_wdata),
+    .apb_rdata_o       (table_rdata),
+    .apb_locked_o      (table_locked),
+    .rwin_rd_en_i      (rwin_rd_en_i),
+    .rwin_bank_i       (rwin_bank_i),
+    .rwin_addr_i       (rwin_addr_i),
+    .rwin_data_o       (rwin_data_o),
+    .dwin_rd_en_i      (dwin_rd_en_i),
+    .dwin_bank_i       (dwin_bank_i),
+    .dwin_addr_i       (dwin_addr_i),
+    .dwin_data_o       (dwin_data_o),
+    .cal_rd_en_i       (cal_rd_en_i),
+    .cal_bank_i        (cal_bank_i),
+    .cal_addr_i        (cal_addr_i),
+    .cal_data_o        (cal_data_o),
+    .map_rd_en_i       (map_rd_en_i),
+    .map_bank_i        (map_bank_i),
+    .map_addr_i        (map_addr_i),
+    .map_data_o        (map_data_o)
   );
 
   // ASSERTIONS

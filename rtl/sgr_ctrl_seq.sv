@@ -15,6 +15,7 @@ module sgr_ctrl_seq
   input logic enable_next_i,  // enable_i of the next cycle
   input logic valid_next_i,  // config_valid_i of the next cycle while ENABLE is set
   output logic frame_grant_next_o,  // frame_grant_o of the next cycle
+  output logic grant_ready_next_o,  // a request in the next cycle would be granted
   input logic frame_start_i,
   output logic frame_grant_o,
   output logic frame_slot_o,
@@ -125,8 +126,8 @@ module sgr_ctrl_seq
   logic [1:0] free_next;
 
   assign free_next = free_history[FRAME_REQ_LATENCY-1] & ~taken;
-  assign frame_grant_next_o = frame_start_next_i && enable_next_i && valid_next_i
-                           && (free_next != 2'b00);
+  assign grant_ready_next_o = enable_next_i && valid_next_i && (free_next != 2'b00);
+  assign frame_grant_next_o = frame_start_next_i && grant_ready_next_o;
 
   // DOPPLER COMPLETION
   logic [1:0] complete;

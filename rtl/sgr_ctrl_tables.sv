@@ -8,7 +8,8 @@ module sgr_ctrl_tables
   input logic rst_ni,
   input slot_state_e [1:0] slot_state_i,
   input frame_ctx_t [1:0] ctx_i,
-  input logic grant_next_i,  // frame granted in the next cycle
+  input logic request_next_i,  // frame request in the next cycle
+  input logic grant_ready_next_i,  // that request would be granted
   input profile_t next_prof_i,
   input logic grant_i,
   input profile_t grant_prof_i,
@@ -77,18 +78,20 @@ module sgr_ctrl_tables
 
   // A frame locks its banks for APB from the cycle after its beat, two
   // cycles before its slot leaves FREE. The unit ports keep following the
-  // slot states, because no unit reads for a frame before that.
+  // slot states, because no unit reads for a frame before that. The early
+  // request comes from ingress late in the cycle, so it enters last.
+  logic [NUM_TABLES-1:0][1:0] early;
+
   always_comb begin
     locked = busy;
-    if (grant_next_i) begin
-      locked = locked | banks_of(next_prof_i);
-    end
     if (grant_i) begin
       locked = locked | banks_of(grant_prof_i);
     end
   end
 
-  assign apb_locked_o = locked[apb_table_i][apb_bank_i];
+  assign early = grant_ready_next_i ? banks_of(next_prof_i) : '0;
+  assign apb_locked_o = locked[apb_table_i][apb_bank_i]
+                     || (request_next_i && early[apb_table_i][apb_bank_i]);
 
   // APB SELECT
   logic [NUM_TABLES-1:0] apb_en;
