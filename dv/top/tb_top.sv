@@ -496,7 +496,10 @@ module tb_top;
       end
       aw_waiting = awvalid && !awready;
       if (awvalid && awready) aw_accepted++;
-      if (wvalid && wready && awid_of_w() != AXI_ID_W'(WR_PCLOUD) && wstrb !== '1) begin
+      // The cube bursts of an aborted frame that the memory port had already accepted go out with
+      // no strobes
+      if (wvalid && wready && awid_of_w() != AXI_ID_W'(WR_PCLOUD) && wstrb !== '1 &&
+          !(awid_of_w() == AXI_ID_W'(WR_CUBE) && wstrb === '0)) begin
         fail($sformatf("partial WSTRB %h outside ring writes", wstrb));
       end
       if (wvalid && wready && wlast) begin
