@@ -706,9 +706,10 @@ def cube_reads(edits):
 def check_overflow_abort(run, segment, frame, cube_run, ring, state, report):
     """A frame that the test saw aborted by the chirp start that overflowed.
 
-    The model walks such a frame as if it went on, so the chirps that pass the repair unit are
-    those closed on every port before that chirp start. Its samples may reach DRAM only from those
-    chirps and only in its own run. Beats with zero strobes carry nothing.
+    The model walks such a frame as if it went on, or until a later frame start aborts it, so the
+    chirps that pass the repair unit are those closed on every port before that chirp start. Its
+    samples may reach DRAM only from those chirps and only in its own run. Beats with zero strobes
+    carry nothing.
     """
     build = run.build
     number = frame.number
@@ -813,6 +814,15 @@ def check_segment(run, segment, report):
     for frame in framed.frames:
         if frame.granted and frame.status != "complete":
             run.untracked[segment].append(f"frame {frame.number} {frame.status}")
+        # The overflow decides which chirps passed, also for a frame that a later frame start ends
+        # in the model
+        if frame.granted and frame.number in run.abort_chirps[segment]:
+            if frame.status == "complete":
+                run.untracked[segment].append(f"frame {frame.number} aborted by an overflow")
+            index = aborted_run_of.get(frame.number)
+            failures += check_overflow_abort(run, segment, frame, runs[index] if index is not None else None,
+                                             ring, state, report)
+            continue
         if frame.granted and frame.status == "aborted":
             passed = frame.received()
             aborted = repair_aborted(frame.re, frame.im, passed, frame.profile, state)
@@ -825,12 +835,6 @@ def check_segment(run, segment, report):
             if frame.number in ring:
                 report(f"segment {segment} frame {frame.number}: aborted, but its header is in the ring")
                 failures += 1
-            continue
-        if frame.granted and frame.number in run.abort_chirps[segment]:
-            run.untracked[segment].append(f"frame {frame.number} aborted by an overflow")
-            index = aborted_run_of.get(frame.number)
-            failures += check_overflow_abort(run, segment, frame, runs[index] if index is not None else None,
-                                             ring, state, report)
             continue
         if frame.status != "complete":
             continue
