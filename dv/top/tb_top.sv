@@ -1506,6 +1506,7 @@ module tb_top;
 `include "dv/top/tb_top_size.svh"
 `include "dv/top/tb_top_compress.svh"
 `include "dv/top/tb_top_ddm.svh"
+`include "dv/top/tb_top_abort.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1587,6 +1588,7 @@ module tb_top;
       "ddm_list_overflow": run_ddm_profiles(1'b1);
       "ddm_cfar_edges": run_ddm_cfar_edges();
       "ddm_reset_doppler": run_ddm_reset_doppler();
+      "abort_inflight": run_abort_inflight();
       default: run_feature_scenario(scenario);
     endcase
 
