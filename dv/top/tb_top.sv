@@ -496,7 +496,10 @@ module tb_top;
       end
       aw_waiting = awvalid && !awready;
       if (awvalid && awready) aw_accepted++;
-      if (wvalid && wready && awid_of_w() != AXI_ID_W'(WR_PCLOUD) && wstrb !== '1) begin
+      // The cube bursts of an aborted frame that the memory port had already accepted go out with
+      // no strobes
+      if (wvalid && wready && awid_of_w() != AXI_ID_W'(WR_PCLOUD) && wstrb !== '1 &&
+          !(awid_of_w() == AXI_ID_W'(WR_CUBE) && wstrb === '0)) begin
         fail($sformatf("partial WSTRB %h outside ring writes", wstrb));
       end
       if (wvalid && wready && wlast) begin
@@ -1503,6 +1506,7 @@ module tb_top;
 `include "dv/top/tb_top_size.svh"
 `include "dv/top/tb_top_compress.svh"
 `include "dv/top/tb_top_ddm.svh"
+`include "dv/top/tb_top_abort.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1584,6 +1588,7 @@ module tb_top;
       "ddm_list_overflow": run_ddm_profiles(1'b1);
       "ddm_cfar_edges": run_ddm_cfar_edges();
       "ddm_reset_doppler": run_ddm_reset_doppler();
+      "abort_inflight": run_abort_inflight();
       default: run_feature_scenario(scenario);
     endcase
 
