@@ -674,3 +674,356 @@ task automatic test_size_race();
   end
   read_expect(FRAMES_DROPPED, 14);
 endtask
+
+// COMMIT AGAINST A FRAME REQUEST AND A TABLE ACCESS
+// The committed profile selects bank 0 of every table and the staged one
+// bank 1, and CUBE_SIZE holds the cube of one of the two only. A frame is
+// answered on the profile committed as of its beat's cycle, and only a
+// granted frame locks the banks of that profile. Offsets count from the beat
+// cycle.
+
+// One transfer set up in the given cycle, driven here so that two transfers
+// can follow each other with no idle cycle
+task automatic apb_at(int unsigned setup_cycle, bit write, logic [15:0] addr, logic [31:0] wdata,
+                      output bit err, output logic [31:0] rdata, output int unsigned access_cycle,
+                      output int unsigned waits);
+  while (cycle < setup_cycle) begin
+    next_cycle();
+  end
+  check_eq(cycle, setup_cycle, $sformatf("transfer to 0x%04h set up late", addr));
+  psel    = 1'b1;
+  penable = 1'b0;
+  pwrite  = write;
+  paddr   = addr;
+  pwdata  = write ? wdata : 32'hDEAD_BEEF;
+  pstrb   = write ? 4'hF : 4'h0;
+  next_cycle();
+  penable      = 1'b1;
+  access_cycle = cycle;
+  forever begin
+    sample();
+    if (pready) begin
+      break;
+    end
+    next_cycle();
+  end
+  err   = pslverr;
+  rdata = prdata;
+  waits = cycle - access_cycle;
+  next_cycle();
+  psel    = 1'b0;
+  penable = 1'b0;
+endtask
+
+// Frame-start beat in the given cycle, with the early grant decision read in
+// the cycle before the request
+task automatic beat_at(int unsigned beat_cycle, output bit early, output bit granted,
+                       output bit slot, output profile_t prof);
+  while (cycle < beat_cycle) begin
+    next_cycle();
+  end
+  frame_beat = 1'b1;
+  next_cycle();
+  frame_beat = 1'b0;
+  repeat (FRAME_REQ_LATENCY - 2) next_cycle();
+  sample();
+  early = u_dut.frame_grant_next;
+  next_cycle();
+  sample();
+  granted = frame_grant;
+  slot    = frame_slot;
+  prof    = frame_prof;
+  next_cycle();
+endtask
+
+task automatic expect_reasons(logic [2:0] reasons, string what);
+  logic [31:0] status;
+
+  race_dropped += (reasons != '0) ? 1 : 0;
+  read_value(ERR_STATUS, status);
+  check_eq(status[ERR_DISABLED:ERR_INVALID], reasons, {what, ": refusal reasons"});
+  read_expect(FRAMES_DROPPED, race_dropped);
+  write_ok(ERR_STATUS, '1);
+  write_ok(IRQ_STATUS, '1);
+endtask
+
+// Commit the profile back and stage the other one again
+task automatic restore_profiles(profile_words_t committed, profile_words_t staged);
+  for (int k = 0; k < PROFILE_WORDS; k++) begin
+    if (committed[k] != staged[k]) begin
+      write_ok(STAGING + 16'(4 * k), committed[k]);
+    end
+  end
+  write_ok(CTRL, CTRL_ENABLE | CTRL_COMMIT);
+  for (int k = 0; k < PROFILE_WORDS; k++) begin
+    if (committed[k] != staged[k]) begin
+      write_ok(STAGING + 16'(4 * k), staged[k]);
+    end
+  end
+endtask
+
+// The offsets are the access cycle of the COMMIT and the first access cycle
+// of the table access. Both share the bus, so the later one is set up no
+// earlier than the cycle after the earlier one completes.
+task automatic commit_at_beat(profile_words_t old_words, profile_words_t new_words,
+                              regions_t regions, int commit_offset, int table_id, bit write,
+                              int access_offset, string what);
+  int unsigned    beat_cycle;
+  int unsigned    commit_cycle;
+  int unsigned    commit_waits;
+  int unsigned    access_cycle;
+  int unsigned    access_waits;
+  bit             commit_err;
+  bit             access_err;
+  logic [31:0]    commit_rdata;
+  logic [31:0]    access_rdata;
+  bit             early;
+  bit             granted;
+  bit             slot;
+  profile_t       prof;
+  bit             new_at_beat;
+  profile_words_t at_beat;
+  bit             expect_grant;
+  bit             locked;
+  logic [15:0]    addr;
+  logic [31:0]    old_entry;
+  logic [31:0]    new_entry;
+  logic [31:0]    stored;
+
+  new_at_beat  = commit_offset <= -1;
+  at_beat      = new_at_beat ? new_words : old_words;
+  expect_grant = reference_valid(at_beat, regions);
+  locked       = expect_grant && new_at_beat && (access_offset >= 1);
+  addr         = TABLE_BASE[table_id][1] + 16'(4 * RACE_ENTRY[table_id]);
+  old_entry    = 32'h2468_0B1D ^ 32'(64 * (commit_offset + 4) + 2 * (access_offset + 4));
+  new_entry    = ~old_entry;
+  table_write(table_id, 1'b1, RACE_ENTRY[table_id], old_entry);
+  read_expect(COMMITTED, old_words[0]);
+
+  next_cycle();
+  beat_cycle = cycle + 5;
+  fork
+    begin
+      if (access_offset >= commit_offset + 2) begin
+        apb_at(beat_cycle + commit_offset - 1, 1'b1, CTRL, CTRL_ENABLE | CTRL_COMMIT, commit_err,
+               commit_rdata, commit_cycle, commit_waits);
+        apb_at(beat_cycle + access_offset - 1, write, addr, new_entry, access_err, access_rdata,
+               access_cycle, access_waits);
+      end else begin
+        apb_at(beat_cycle + access_offset - 1, write, addr, new_entry, access_err, access_rdata,
+               access_cycle, access_waits);
+        apb_at(beat_cycle + commit_offset - 1, 1'b1, CTRL, CTRL_ENABLE | CTRL_COMMIT, commit_err,
+               commit_rdata, commit_cycle, commit_waits);
+      end
+    end
+    beat_at(beat_cycle, early, granted, slot, prof);
+  join
+
+  check(!commit_err, {what, ": COMMIT refused"});
+  check_eq(commit_cycle - beat_cycle, 32'(commit_offset), {what, ": COMMIT placement"});
+  check_eq(access_cycle - beat_cycle, 32'(access_offset), {what, ": access placement"});
+  check_eq(early, expect_grant, {what, ": early decision"});
+  check_eq(granted, expect_grant, {what, ": grant"});
+  if (granted) begin
+    check(!slot, {what, ": slot"});
+    check_eq(prof, profile_of(at_beat), {what, ": profile at the request"});
+  end
+  check_eq(access_waits, write ? 0 : 1, {what, ": wait states"});
+  check_eq(access_err, locked, {what, ": PSLVERR"});
+  if (!write) begin
+    check_eq(access_rdata, locked ? '0 : old_entry & TABLE_MASK[table_id], {what, ": read data"});
+  end
+  if (granted) begin
+    drain_slot(slot);
+  end
+
+  stored = (write && !locked) ? new_entry : old_entry;
+  apb(1'b0, addr, '0);
+  check(!apb_err, {what, ": entry read refused after the frame"});
+  check_eq(apb_rdata, stored & TABLE_MASK[table_id], {what, ": entry"});
+  expect_reasons({2'b00, !expect_grant}, what);
+  restore_profiles(old_words, new_words);
+endtask
+
+// Runs every pair of offsets that one bus can place
+task automatic commit_at_beat_case(profile_words_t old_words, profile_words_t new_words,
+                                   regions_t regions, string name, inout int unsigned runs);
+  bit placeable;
+
+  configure(old_words, regions);
+  write_staging(new_words);
+  for (int commit_offset = -3; commit_offset <= 1; commit_offset++) begin
+    for (int access_offset = -2; access_offset <= 3; access_offset++) begin
+      for (int w = 1; w >= 0; w--) begin
+        placeable = (access_offset >= commit_offset + 2)
+                 || (access_offset <= commit_offset - (w[0] ? 2 : 3));
+        if (placeable) begin
+          commit_at_beat(old_words, new_words, regions, commit_offset, int'(runs % 4), w[0],
+                         access_offset,
+                         $sformatf("%s, COMMIT at beat %0d, %s bank 1 %s at beat %0d", name,
+                                   commit_offset, table_name(int'(runs % 4)), access_name(w[0]),
+                                   access_offset));
+          runs++;
+        end
+      end
+    end
+  end
+endtask
+
+// Two requests the gap apart. The first frame gets the profile on bank 0 and
+// the second the one committed in the first beat's cycle, on bank 1. With
+// slot 0 held the first frame takes slot 1 and the second is refused, so its
+// early decision must count the slot of the first grant and lock nothing. A
+// table write to bank 1 in the cycle after the second beat shows the lock.
+task automatic request_after_grant(profile_words_t first, profile_words_t second, int gap,
+                                   bit hold, bit abort_first, int table_id, string what);
+  bit             early[2];
+  bit             granted[2];
+  bit             slot[2];
+  logic [15:0]    number[2];
+  profile_t       prof[2];
+  bit             held_granted;
+  bit             held_slot;
+  logic [15:0]    held_number;
+  profile_t       held_prof;
+  int             decided;
+  int             answered;
+  int             last;
+  int unsigned    beat_cycle;
+  bit             commit_err;
+  bit             write_err;
+  logic [31:0]    rdata;
+  int unsigned    commit_cycle;
+  int unsigned    write_cycle;
+  int unsigned    waits;
+  logic [15:0]    addr;
+  logic [31:0]    old_entry;
+  logic [31:0]    new_entry;
+
+  addr      = TABLE_BASE[table_id][1] + 16'(4 * RACE_ENTRY[table_id]);
+  old_entry = 32'h0F1E_2D3C ^ 32'(16 * gap + 4 * hold + 2 * abort_first);
+  new_entry = ~old_entry;
+  table_write(table_id, 1'b1, RACE_ENTRY[table_id], old_entry);
+  if (hold) begin
+    pulse_start(held_granted, held_slot, held_number, held_prof);
+    check(held_granted && !held_slot, {what, ": held frame in slot 0"});
+  end
+  read_expect(COMMITTED + 16'h20, first[8]);
+
+  next_cycle();
+  beat_cycle = cycle + 3;
+  last       = (gap + FRAME_REQ_LATENCY > 3) ? gap + FRAME_REQ_LATENCY : 3;
+  decided    = 0;
+  answered   = 0;
+  fork
+    begin
+      apb_at(beat_cycle - 1, 1'b1, CTRL, CTRL_ENABLE | CTRL_COMMIT, commit_err, rdata,
+             commit_cycle, waits);
+      apb_at(beat_cycle + gap, 1'b1, addr, new_entry, write_err, rdata, write_cycle, waits);
+    end
+    begin
+      while (cycle < beat_cycle) begin
+        next_cycle();
+      end
+      // The first frame is aborted in the first cycle it is FRONT
+      for (int c = 0; c <= last; c++) begin
+        frame_beat         = (c == 0) || (c == gap);
+        frame_abort        = abort_first && (c == FRAME_REQ_LATENCY + 1);
+        frame_abort_slot   = hold;
+        frame_abort_reason = '0;
+        frame_abort_reason.early_start = frame_abort;
+        sample();
+        if (frame_start_next && decided < 2) begin
+          early[decided] = u_dut.frame_grant_next;
+          decided++;
+        end
+        if (frame_start && answered < 2) begin
+          granted[answered] = frame_grant;
+          slot[answered]    = frame_slot;
+          number[answered]  = frame_num;
+          prof[answered]    = frame_prof;
+          answered++;
+        end
+        next_cycle();
+      end
+      frame_beat         = 1'b0;
+      frame_abort        = 1'b0;
+      frame_abort_reason = '0;
+    end
+  join
+
+  check_eq(commit_cycle, beat_cycle, {what, ": COMMIT placement"});
+  check(!commit_err, {what, ": COMMIT refused"});
+  check_eq(write_cycle - beat_cycle, 32'(gap + 1), {what, ": write placement"});
+  check(decided == 2 && answered == 2, {what, ": two requests"});
+  check(early[0] && granted[0], {what, ": first frame granted"});
+  check_eq(slot[0], hold, {what, ": first slot"});
+  check_eq(prof[0], profile_of(first), {what, ": first profile"});
+  check_eq(early[1], !hold, {what, ": second early decision"});
+  check_eq(granted[1], !hold, {what, ": second grant"});
+  if (!hold) begin
+    check(slot[1], {what, ": second slot"});
+    check_eq(number[1], number[0] + 1'b1, {what, ": second frame number"});
+    check_eq(prof[1], profile_of(second), {what, ": second profile"});
+  end
+  check_eq(write_err, !hold, {what, ": PSLVERR of the bank 1 write"});
+  expect_slot_states(SLOT_FRONT, SLOT_FRONT, {what, ": both slots taken"});
+
+  if (abort_first) begin
+    pulse_abort_done(hold);
+  end else begin
+    drain_slot(hold);
+  end
+  drain_slot(!hold);
+  read_expect(addr, (hold ? new_entry : old_entry) & TABLE_MASK[table_id]);
+  expect_reasons({1'b0, hold, 1'b0}, what);
+  restore_profiles(first, second);
+endtask
+
+task automatic test_commit_at_beat();
+  regions_t       regions;
+  regions_t       cramped;
+  profile_words_t short_frame;
+  profile_words_t long_frame;
+  profile_words_t first;
+  profile_words_t second;
+  int unsigned    runs;
+  int             table_id;
+
+  regions = make_regions();
+  cramped = regions;
+  cramped.cube_size = 32'(NUM_VCH * 4) << 12;
+  short_frame = make_profile(7, 5, 4'h0, 1);
+  long_frame = make_profile(8, 5, 4'hF, 1);
+  check(reference_valid(short_frame, cramped), "N of 128 fits the cramped cube");
+  check(!reference_valid(long_frame, cramped), "N of 256 overflows the cramped cube");
+  reset_dut();
+  runs = 0;
+
+  // Committed profile fits, staged one overflows
+  commit_at_beat_case(short_frame, long_frame, cramped, "new profile overflows", runs);
+
+  // Committed profile overflows, staged one fits
+  short_frame = make_profile(7, 5, 4'hF, 1);
+  long_frame  = make_profile(8, 5, 4'h0, 1);
+  commit_at_beat_case(long_frame, short_frame, cramped, "new profile fits", runs);
+  check_eq(runs, 68, "COMMIT and access pairs run");
+
+  // Second request close behind a grant
+  first  = make_profile(7, 5, 4'h0, 2);
+  second = make_profile(7, 5, 4'hF, 2);
+  configure(first, regions);
+  write_staging(second);
+  table_id = 0;
+  for (int gap = 1; gap <= 3; gap++) begin
+    for (int hold = 0; hold <= 1; hold++) begin
+      for (int abort_first = 0; abort_first <= 1; abort_first++) begin
+        request_after_grant(first, second, gap, hold[0], abort_first[0], table_id,
+                            $sformatf("second request %0d after the first, %s%s", gap,
+                                      hold[0] ? "slot 0 held" : "both slots FREE",
+                                      abort_first[0] ? ", first aborted" : ""));
+        table_id = (table_id + 1) % 4;
+      end
+    end
+  end
+endtask

@@ -682,6 +682,7 @@ module tb_ctrl;
       "region_race": test_region_race();
       "table_race":  test_table_race();
       "size_race":   test_size_race();
+      "commit_at_beat": test_commit_at_beat();
       "grant":       test_grant();
       "slots":       test_slots();
       "tables":      test_tables();
