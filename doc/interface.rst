@@ -1269,7 +1269,7 @@ Register details:
 - ``STATUS.IDLE`` does not depend on ``ENABLE``.
 - ``pstrb_i`` is ignored on reads. ``RING_RD_PTR`` accepts any value at any time.
 - A region whose base plus size passes 2^40 is invalid.
-- A table access whose access cycle coincides with the grant that locks its bank is still performed. The lock is checked in the first access cycle.
+- A granted frame locks its table banks from the cycle after its first accepted frame-start beat. The lock is checked in the first access cycle, so an access whose first access cycle is the beat's cycle or earlier is performed, and one from the next cycle on is refused. A refused frame locks nothing.
 - A ``STATUS`` read whose setup cycle is two cycles after a granted frame's first accepted frame-start beat returns ``IDLE`` 0, and from three cycles after the beat it shows the frame's slot as FRONT. A read set up in the beat's cycle or the next does not yet show the frame. ``INGRESS_BUSY`` shows the frame in a read set up four or more cycles after the beat, and not in one set up earlier.
 - The Doppler engine is offered the oldest frame not yet taken that has reached BACK. An older frame still in FRONT holds back a younger one, and aborted frames are skipped.
 - The rule ``cfar_td >= 1`` applies whether or not ``cfar_doppler_en`` is set. The rules on ``cfar_tr`` and ``cfar_os_k`` that come with ``cfar_range_en`` do not apply while it is 0.
