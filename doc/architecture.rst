@@ -211,7 +211,7 @@ The frame sequencer answers a request in the cycle in which it arrives, two cycl
      - 2
      - answer to the request
 
-A granted frame locks the table banks of its profile from the cycle after its beat, one cycle before its request arrives. Control forms the grant decision once more on ``frame_start_next``, from the same histories one step younger, and locks the banks on that early decision. In the request cycle the grant holds the lock, and from the next cycle the slot state. An assertion checks that every early decision is followed by the same grant. The profile check (legal fields, and the cube and power map sizes against their regions) runs on the committed profile and the sizes of one cycle and is registered twice, so the early decision sees the verdict on the beat's cycle one cycle before the grant does, and a commit just before the beat reaches both alike. The other region checks (alignment, overlap and the end of the address space) reach the early decision one cycle older than the grant. Both agree whenever ``ENABLE`` was set in the beat's cycle, because the block refuses region writes while ``ENABLE`` is 1 and the write that sets it comes at least two cycles after the last region write. A frame refused as disabled locks nothing, whatever the regions.
+A granted frame locks the table banks of its profile from the cycle after its beat, one cycle before its request arrives. Control forms the grant decision once more on ``frame_start_next``, from the same histories one step younger, and locks the banks on that early decision. It takes the slots that were free in the beat's cycle less a slot that a grant takes in its own cycle, so a second request one cycle behind a grant sees that slot taken. In the request cycle the grant holds the lock, and from the next cycle the slot state. An assertion checks that every early decision is followed by the same grant. The profile check (legal fields, and the cube and power map sizes against their regions) runs on the committed profile and the sizes of one cycle and is registered twice, so the early decision sees the verdict on the beat's cycle one cycle before the grant does, and a commit just before the beat reaches both alike. The other region checks (alignment, overlap and the end of the address space) reach the early decision one cycle older than the grant. Both agree whenever ``ENABLE`` was set in the beat's cycle, because the block refuses region writes while ``ENABLE`` is 1 and the write that sets it comes at least two cycles after the last region write. A frame refused as disabled locks nothing, whatever the regions.
 
 Cube compression
 ----------------

@@ -597,3 +597,25 @@ A reviewer who saw only the requirements and the architecture worked cases throu
      - low
      - The alignment was already limited to the default build in the architecture, and the specification makes no such claim. The macro claim now names the default build, and the RAM inventory gives the snapshot banks with VD in each build: eight more fakeregfile_64x64 at ``NUM_RX`` of 4 and 8, and in the default build eight fakeregfile_128x64 in place of eight fakeregfile_64x64.
      - ``make macros`` for the default, ``rx8`` and ``rx4`` builds against the inventory, once VD is built. Not run.
+
+Early frame request and table lock
+----------------------------------
+
+A granted frame must lock its table banks from the cycle after its first frame-start beat, while control sees the request two cycles after the beat. Ingress now passes ``frame_start_next`` one cycle ahead of the request, and control forms the grant decision early on it. A reviewer who saw only the requirements and the architecture with this change worked a granted frame with a table write at each cycle from two before the beat to three after, refused frames (disabled, invalid regions, no free slot), ``ENABLE`` written around the beat, a slot going FREE in the beat's cycle or the next, a region write while ``ENABLE`` is 0, a commit of a profile on other banks around the beat, an abort followed by a new request on the reused slot, and reset. One finding was shown, and one point was left open.
+
+.. list-table:: Findings on the early frame request
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - The architecture said that the early decision reads the region check one cycle older than the grant. The check also sizes the cube from the committed profile, which can change while ``ENABLE`` is 1. With a COMMIT in the cycle before the beat, of a profile on bank 1 that does not fit its region where the old one on bank 0 did, an early decision on the old verdict would lock bank 1 and refuse a write at the beat plus one, while the grant refuses the frame. In the opposite case a granted frame's bank would be written at the beat plus one without ``PSLVERR``.
+     - high
+     - The RTL already runs the profile and size check on the committed profile and sizes of one cycle and registers it twice, so the early decision sees the verdict on the beat's cycle. Only the alignment, overlap and address-space checks reach it one cycle older, and they cannot change while ``ENABLE`` is 1. The architecture now says so.
+     - Control unit test ``ctrl_commit_at_beat``: a COMMIT at the beat minus 3 to plus 1, with the new profile fitting and not fitting, against a table write or read of the new bank at the beat minus 2 to plus 3. A probe with the early decision reading a one-cycle-old profile check failed it.
+   * - Open point: two frame requests one cycle apart. The documents did not say whether the early decision of the second counts the slot that the first grant takes.
+     - low
+     - The early decision takes the free slots of the beat's cycle less the slot of a grant in the same cycle, which the architecture states. The assertion ``grant_foretold`` and the sequencer proof check that every early decision equals the grant that follows.
+     - ``ctrl_commit_at_beat`` with a second beat 1 to 3 cycles after the first, one slot held or both free, and the first frame aborted in half of the runs; the sequencer proof of ``make formal``.
