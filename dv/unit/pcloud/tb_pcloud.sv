@@ -181,8 +181,24 @@ module tb_pcloud;
     return value;
   endfunction
 
+  // Bytes between the old and new write pointer become software's
+  logic [31:0] wr_ptr_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+    end else if (wr_ptr != wr_ptr_q) begin
+      for (int unsigned at = wr_ptr_q[30:0], int k = 0; k < RING_SIZE; k++) begin
+        if ({wr_ptr_q[31] ^ (at + k >= RING_SIZE), 31'((at + k) % RING_SIZE)} == wr_ptr) break;
+        unread[(at + k) % RING_SIZE] = 1'b1;
+      end
+      wr_ptr_q <= wr_ptr;
+    end
+  end
+
   // SOFTWARE CONSUMER
-  // Reads whole frames from rd_ptr to wr_ptr, sometimes late, and checks every word.
+  // Reads whole frames from rd_ptr to wr_ptr, sometimes late, and checks every word. It reads up
+  // to wr_ptr_q, because a frame taken in the half cycle before the ownership map has followed
+  // wr_ptr would have its bytes marked unread again after they were consumed.
   task automatic consume();
     int unsigned at;
     int unsigned length;
@@ -191,7 +207,7 @@ module tb_pcloud;
     logic [127:0] words;
     forever begin
       @(negedge clk);
-      if (rd_ptr != wr_ptr && ($urandom % 100) < 3) begin
+      if (rd_ptr != wr_ptr_q && ($urandom % 100) < 3) begin
         f = sent_frames.pop_front();
         at = rd_ptr[30:0];
         if (ring_word(at + 0) != f.frame) fail($sformatf("frame word %h, expected %h", ring_word(at), f.frame));
@@ -219,20 +235,6 @@ module tb_pcloud;
       end
     end
   endtask
-
-  // Bytes between the old and new write pointer become software's
-  logic [31:0] wr_ptr_q;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr_q <= '0;
-    end else if (wr_ptr != wr_ptr_q) begin
-      for (int unsigned at = wr_ptr_q[30:0], int k = 0; k < RING_SIZE; k++) begin
-        if ({wr_ptr_q[31] ^ (at + k >= RING_SIZE), 31'((at + k) % RING_SIZE)} == wr_ptr) break;
-        unread[(at + k) % RING_SIZE] = 1'b1;
-      end
-      wr_ptr_q <= wr_ptr;
-    end
-  end
 
   // RECORD SOURCE
   logic fired_q;
