@@ -223,8 +223,27 @@ module sgr_pcloud
 
   assign header_bits = header;
 
+  // RECORD INPUT
+  // Records enter through a skid register, so that rec_ready_o comes straight from a flop and no
+  // output depends on rec_valid_i or rec_i in the same cycle.
+  logic      rec_valid;
+  rec_beat_t rec_beat;
+  logic      rec_take;
+
+  sgr_skid #(
+    .WIDTH($bits(rec_beat_t))
+  ) u_rec_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rec_valid_i),
+    .in_ready_o (rec_ready_o),
+    .in_data_i  (rec_i),
+    .out_valid_o(rec_valid),
+    .out_ready_i(rec_take),
+    .out_data_o (rec_beat)
+  );
+
   // SEQUENCER
-  logic                  rec_take;
   logic                  place_record;
   logic      [OFF_W-1:0] place_beat;
   logic                  flush_cur;
@@ -256,10 +275,10 @@ module sgr_pcloud
 
     unique case (state_q)
       PC_IDLE: begin
-        if (rec_valid_i && (rec_i.kind == TOKEN_START)) begin
+        if (rec_valid && (rec_beat.kind == TOKEN_START)) begin
           rec_take = 1'b1;
           state_d  = PC_RESERVE;
-        end else if (rec_valid_i) begin
+        end else if (rec_valid) begin
           rec_take = 1'b1;  // stray record outside a frame is dropped
         end
       end
@@ -272,7 +291,7 @@ module sgr_pcloud
       end
 
       PC_RECORDS: begin
-        if (rec_valid_i && (rec_i.kind == TOKEN_ENTRY)) begin
+        if (rec_valid && (rec_beat.kind == TOKEN_ENTRY)) begin
           if (room_record && queue_room) begin
             rec_take       = 1'b1;
             place_record   = 1'b1;
@@ -287,10 +306,10 @@ module sgr_pcloud
               end
             end
           end
-        end else if (rec_valid_i && (rec_i.kind == TOKEN_END)) begin
+        end else if (rec_valid && (rec_beat.kind == TOKEN_END)) begin
           rec_take = 1'b1;
           state_d  = PC_FLUSH;
-        end else if (rec_valid_i) begin
+        end else if (rec_valid) begin
           rec_take = 1'b1;
         end
       end
@@ -339,7 +358,7 @@ module sgr_pcloud
       end
 
       PC_DRAIN: begin
-        if ((requests_out_q == '0) && !req_push) begin
+        if (requests_out_q == '0) begin
           state_d = PC_IDLE;
         end
       end
@@ -350,9 +369,8 @@ module sgr_pcloud
     endcase
   end
 
-  assign rec_ready_o = rec_take;
   assign ring_full_o = ((state_q == PC_RESERVE) && !room_header && (hold_q == '0))
-                    || ((state_q == PC_RECORDS) && rec_valid_i && (rec_i.kind == TOKEN_ENTRY)
+                    || ((state_q == PC_RECORDS) && rec_valid && (rec_beat.kind == TOKEN_ENTRY)
                         && !room_record && (hold_q == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -376,9 +394,9 @@ module sgr_pcloud
     end else begin
       state_q <= state_d;
 
-      if ((state_q == PC_IDLE) && rec_take && (rec_i.kind == TOKEN_START)) begin
-        frame_slot_q    <= rec_i.slot;
-        frame_num_q     <= rec_i.frame;
+      if ((state_q == PC_IDLE) && rec_take && (rec_beat.kind == TOKEN_START)) begin
+        frame_slot_q    <= rec_beat.slot;
+        frame_num_q     <= rec_beat.frame;
         records_q       <= '0;
         detections_q    <= '0;
         dropped_q       <= '0;
@@ -386,10 +404,10 @@ module sgr_pcloud
         own_axi_error_q <= 1'b0;
       end
 
-      if ((state_q == PC_RECORDS) && rec_take && (rec_i.kind == TOKEN_END)) begin
-        detections_q <= rec_i.detections;
-        dropped_q    <= rec_i.dropped;
-        overflow_q   <= rec_i.overflow;
+      if ((state_q == PC_RECORDS) && rec_take && (rec_beat.kind == TOKEN_END)) begin
+        detections_q <= rec_beat.detections;
+        dropped_q    <= rec_beat.dropped;
+        overflow_q   <= rec_beat.overflow;
       end
 
       if (reserve_header) begin
@@ -411,10 +429,10 @@ module sgr_pcloud
         end
         cur_valid_q <= 1'b1;
         if (pos_q.offset[4]) begin
-          cur_beat_q.data[HALF_W+:HALF_W]             <= rec_i.rec;
+          cur_beat_q.data[HALF_W+:HALF_W]             <= rec_beat.rec;
           cur_beat_q.strb[AXI_STRB_W/2+:AXI_STRB_W/2] <= '1;
         end else begin
-          cur_beat_q.data[0+:HALF_W]       <= rec_i.rec;
+          cur_beat_q.data[0+:HALF_W]       <= rec_beat.rec;
           cur_beat_q.strb[0+:AXI_STRB_W/2] <= '1;
         end
       end else if (flush_cur) begin
@@ -447,7 +465,8 @@ module sgr_pcloud
   end
 
   assign ring_wr_ptr_o   = published_q;
-  assign hdr_done_o      = (state_q == PC_DRAIN) && (state_d == PC_IDLE);
+  // Formed from flops alone, so that no input reaches the port in the same cycle
+  assign hdr_done_o      = (state_q == PC_DRAIN) && (requests_out_q == '0);
   assign hdr_done_slot_o = frame_slot_q;
 
   // ASSERTIONS

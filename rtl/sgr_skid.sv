@@ -20,13 +20,14 @@ module sgr_skid #(
   logic out_valid_q;
   logic skid_valid_d;
   logic skid_valid_q;
+  logic in_ready_q;
   logic [WIDTH-1:0] out_data_d;
   logic [WIDTH-1:0] out_data_q;
   logic [WIDTH-1:0] skid_data_q;
   logic out_load;
   logic in_fire;
 
-  assign in_ready_o = !skid_valid_q;
+  assign in_ready_o = in_ready_q;
   assign in_fire = in_valid_i && in_ready_o;
   assign out_load = out_ready_i || !out_valid_q;
 
@@ -51,13 +52,17 @@ module sgr_skid #(
   end
 
   // CONTROL REGISTERS
+  // Ready has a flop of its own, the inverse of skid_valid_q, so that the input port is driven
+  // straight from a register and a sender may use it late in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      in_ready_q   <= 1'b1;
     end else begin
       out_valid_q  <= out_valid_d;
       skid_valid_q <= skid_valid_d;
+      in_ready_q   <= !skid_valid_d;
     end
   end
 
@@ -77,5 +82,6 @@ module sgr_skid #(
   `SGR_ASSERT_KNOWN(in_ready_known, in_ready_o)
   `SGR_ASSERT(out_held, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `SGR_ASSERT(skid_only_when_stalled, skid_valid_q |-> out_valid_q)
+  `SGR_ASSERT(ready_tracks_skid, in_ready_o == !skid_valid_q)
 
 endmodule
