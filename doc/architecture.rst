@@ -182,7 +182,7 @@ Detections go into the detection list, which keeps the first ``LIST_DEPTH`` of e
 
 The angle engine reads each detection's snapshot only when the watermark of its frame has passed its range bin. The snapshot lands by address in a double-buffered snapshot buffer, and only after its last beat does the engine walk it in ascending channel order, calibrating each channel and writing it to its grid cell, so the highest channel wins a shared cell whatever the return order was. The 64-point azimuth and 16-point elevation transforms use the shared FFT lane. Two peaks are found with quadratic interpolation, using a short iterative divider.
 
-The point-cloud writer reserves a frame's header slot in the ring, writes the records and writes the header last, once the frame is Doppler-complete and the angle engine has finished it. The write pointer moves, and the frame-done interrupt fires, only after the header's B response.
+The point-cloud writer reserves a frame's header slot in the ring, writes the records and writes the header last, once the frame is Doppler-complete and the angle engine has finished it. The write pointer moves, and the frame-done interrupt fires, only after the header's B response. Records from the angle engine enter through a skid register with a registered ready, because the angle engine's record outputs are partly logic and leave no time for a path to the writer's own outputs in the same cycle.
 
 Cube compression
 ----------------
