@@ -54,6 +54,13 @@ export REMOVE_ABC_BUFFERS = 1
 export SKIP_REPORT_METRICS = 1
 endif
 
+# HOLD REPAIR
+# Hold is repaired on global-route parasitics. A unit output must not change
+# earlier than its receiver's minimum input delay, and the detection list's
+# detailed route left its outputs 15 ps short of that at the fast corner, so
+# repair aims 30 ps past zero.
+export HOLD_SLACK_MARGIN ?= 30
+
 # CLOCK TREE
 # The cube writer's tile buffer is 64 RAM macros, each with a 25 fF clock pin.
 # With the flow's default clock-tree options they hung on one leaf buffer
