@@ -309,6 +309,7 @@ module tb_cube_writer;
     slot_free[slot]   = 1'b0;
     slot_frame[slot]  = frame;
     frame_slot[frame] = slot;
+    ctx[slot].frame   = FRAME_W'(frame);
   endtask
 
   // The abort comes while beats of the frame are still queued
@@ -481,7 +482,6 @@ module tb_cube_writer;
   task automatic run_ecc();
     for (int f = 0; f < 3; f++) begin
       claim_slot(f % 2, f);
-      ctx[f%2].frame = FRAME_W'(f);
       frame_double[f] = 1'b0;
       send_ecc_frame(f, f % 2, f * (CHIRPS / TILE_CHIRPS));
       if (f == 1) begin
@@ -1186,6 +1186,83 @@ module tb_cube_writer;
     if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
   endtask
 
+  // ABORTED FRAMES ON A REUSED SLOT
+  // Two frames of slot 0 are aborted one after the other, and a chirp of each
+  // comes only after the slot has been granted to a third frame, as chirps
+  // still in the range path do. The late chirps carry a flag, which the third
+  // frame must not report.
+  task automatic send_reuse_chirp(int frame, int chirp, bit compress, err_flags_t err);
+    if (compress) begin
+      for (int m = 0; m < NUM_PAIRS * N; m++) begin
+        bin_beat_t b;
+        b = comp_beat(frame, 0, chirp, CHIRPS_C, m);
+        b.desc.err = err;
+        send_beat(b);
+      end
+    end else begin
+      send_chirp(frame, 0, chirp, err);
+    end
+  endtask
+
+  task automatic check_reuse_aborted(int frame, bit compress);
+    if (compress) begin
+      check_comp_frame(frame, 0);
+    end else begin
+      check_frame(frame, 0);
+    end
+    if (!abort_done_count.exists(frame) || abort_done_count[frame] != 1) begin
+      fail($sformatf("abort done of frame %0d", frame));
+    end
+    if (front_done_count.exists(frame)) fail($sformatf("front done for aborted frame %0d", frame));
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+  endtask
+
+  task automatic run_abort_reuse(bit compress);
+    int         first;
+    int         late;  // chirp of the first frame that comes late
+    err_flags_t flagged;
+    first = compress ? 20 : 10;
+    late = compress ? 2 * BLOCK_CHIRPS - 1 : TILE_CHIRPS + 1;
+    flagged = '0;
+    flagged.chirp_short = 1'b1;
+
+    // First frame, aborted after a whole tile with chirp late still to come
+    claim_slot(0, first);
+    set_profile(0, first, compress);
+    for (int c = 0; c < late; c++) send_reuse_chirp(first, c, compress, '0);
+    flush_input();
+    send_abort(first, 0);
+
+    // Second frame on the freed slot, aborted after one chirp
+    claim_slot(0, first + 1);
+    set_profile(0, first + 1, compress);
+    check_reuse_aborted(first, compress);
+    send_reuse_chirp(first + 1, 0, compress, '0);
+    flush_input();
+    send_abort(first + 1, 0);
+
+    // Good frame behind the late chirps of both
+    claim_slot(0, first + 2);
+    set_profile(0, first + 2, compress);
+    check_reuse_aborted(first + 1, compress);
+    send_reuse_chirp(first, late, compress, flagged);
+    send_reuse_chirp(first + 1, 1, compress, flagged);
+    if (compress) begin
+      send_comp_frame(first + 2, 0);
+    end else begin
+      send_frame(first + 2, 0, CHIRPS);
+    end
+    wait_idle();
+    if (compress) begin
+      check_comp_done(first + 2);
+    end else begin
+      check_frame(first + 2, 1);
+      if (front_done_count[first+2] != 1) fail($sformatf("front done of frame %0d", first + 2));
+    end
+    if (last_err[0] != '0) fail($sformatf("frame %0d flags %h", first + 2, last_err[0]));
+    if (mem_writes.size() != 0) fail($sformatf("%0d stray words written", mem_writes.size()));
+  endtask
+
   // MAIN
   initial begin
     err_flags_t want;
@@ -1207,8 +1284,11 @@ module tb_cube_writer;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    if ($test$plusargs("compress") || $test$plusargs("ecc") || $test$plusargs("ddm")) begin
-      if ($test$plusargs("ddm")) begin
+    if ($test$plusargs("compress") || $test$plusargs("ecc") || $test$plusargs("ddm") ||
+        $test$plusargs("abort_reuse")) begin
+      if ($test$plusargs("abort_reuse")) begin
+        run_abort_reuse($test$plusargs("compress"));
+      end else if ($test$plusargs("ddm")) begin
         run_ddm();
       end else if ($test$plusargs("compress") && $test$plusargs("ecc")) begin
         run_compress_ecc();
@@ -1227,10 +1307,8 @@ module tb_cube_writer;
 
     // Two frames back to back on both slots, one chirp flagged short
     claim_slot(0, 0);
-    ctx[0].frame = 16'd0;
     send_frame(0, 0, CHIRPS, 7);
     claim_slot(1, 1);
-    ctx[1].frame = 16'd1;
     send_frame(1, 1, CHIRPS);
     wait_idle();
     check_frame(0, 1);
