@@ -89,7 +89,9 @@ The range FFT runs two lanes in lockstep. A lane is a chain of radix-2^2 delay-f
 
 A tile is ``64 / NUM_RX`` consecutive chirps, which is 256 bytes, one 8-beat burst, per range bin. While one tile fills, the other drains as ``N`` bursts. The frame is complete when its last burst's B response returns, and only then does the slot move to the back end.
 
-The tile banks are spread over most of the cube writer's die, so the tile address logic is pipelined towards them in two steps. The range FFT beats and the aborts are registered at the unit's boundary first, the beats in a skid register that also carries the ``compress`` bit of their slot, so no input port feeds the address logic directly. Each of the eight banks then has a bank stage of its own (the ``BANK_REGS`` option of ``sgr_ram_1p``), which holds the decoded row selects, the address, the write enable and the write data for the bank's eight macros, ahead of their per-macro registers. The shared logic has a whole cycle to reach a bank stage, and the stage only fans out to its own macros. The bank stages are kept in synthesis, because the two banks of equal index in the two tiles take the same write data and would otherwise be merged into one register far from both. The two stages add two cycles from a range bin to its write beat, one in the input register and one in the bank stage of the read, and one cycle to an abort. A write lands in its macro two cycles after it leaves the shared logic. The output queue has six entries, which cover the five cycles from a read to the queue, so a tile drains at one beat per cycle. In the default build the two stages take 1,302 flops:
+Chirps that every port closed before an abort still pass the range path, so they reach the cube writer after the abort, after their slot has gone free, and even after the slot has been granted again and its next frame aborted too. The cube writer therefore copies each slot's frame number from its context and keeps an aborted bit per slot, which the slot's abort sets and its next grant clears. A range bin, or a block leaving the staging, is taken only when its frame is the frame of its slot and that frame is not aborted. Any number of aborts of a slot can then overlap with late chirps of earlier frames. A chirp spends far fewer than 65,536 cycles in the range path and control grants at most one frame per cycle, so a late chirp never carries the 16-bit number of a later frame.
+
+The tile banks are spread over most of the cube writer's die, so the tile address logic is pipelined towards them in two steps. The range FFT beats, the grants and the aborts are registered at the unit's boundary first, the beats in a skid register that also carries the ``compress`` bit of their slot, so no input port feeds the address logic directly. Each of the eight banks then has a bank stage of its own (the ``BANK_REGS`` option of ``sgr_ram_1p``), which holds the decoded row selects, the address, the write enable and the write data for the bank's eight macros, ahead of their per-macro registers. The shared logic has a whole cycle to reach a bank stage, and the stage only fans out to its own macros. The bank stages are kept in synthesis, because the two banks of equal index in the two tiles take the same write data and would otherwise be merged into one register far from both. The two stages add two cycles from a range bin to its write beat, one in the input register and one in the bank stage of the read, and one cycle to an abort. A write lands in its macro two cycles after it leaves the shared logic. The output queue has six entries, which cover the five cycles from a read to the queue, so a tile drains at one beat per cycle. In the default build the two stages take 1,304 flops:
 
 .. list-table::
    :header-rows: 1
@@ -98,8 +100,8 @@ The tile banks are spread over most of the cube writer's die, so the tile addres
      - flops
    * - input skid register (two 141-bit entries and their valid bits)
      - 284
-   * - registered abort, slot and frame number
-     - 18
+   * - registered grant and abort, their slots and the aborted frame's number
+     - 20
    * - bank stages, 91 in each of 8 banks
      - 728
    * - bank stage of the read pipeline (valid, tile, word address)
@@ -911,7 +913,7 @@ Formal proofs
 Cube writer
 ~~~~~~~~~~~
 
-The cube writer is proved in the ``NUM_RX = 4`` build with ``RANGE_MAX = 256``, for every profile with ``N`` of 128 or 256 and ``L`` of 32 to 256, over back-to-back frames in both slots. ``compress`` is a free input per slot, so raw and compressed frames follow each other in any order and overlap in the two slots. The tile buffer is cut away. The harness replaces ``sgr_tile_buffer`` with a module whose outputs are free inputs, so the proofs hold for any read-ahead and queue behaviour and say nothing about the data in a beat. The block staging is cut as well. Its stand-in keeps the valid, completion and tag pipeline of ``sgr_cube_stage`` with the same five cycles from the last pair of a block to the tile write, and carries no data. The input skid register is replaced by wires, so the harness drives the writer's logic behind it directly, and ``abort_i`` is tied low, which leaves the abort register at zero. A location of the cube is picked as a symbolic tile number ``t`` and range bin ``r`` that stay fixed for the whole run, and a counter per slot counts the accepted bursts at that location.
+The cube writer is proved in the ``NUM_RX = 4`` build with ``RANGE_MAX = 256``, for every profile with ``N`` of 128 or 256 and ``L`` of 32 to 256, over back-to-back frames in both slots. ``compress`` is a free input per slot, so raw and compressed frames follow each other in any order and overlap in the two slots. The tile buffer is cut away. The harness replaces ``sgr_tile_buffer`` with a module whose outputs are free inputs, so the proofs hold for any read-ahead and queue behaviour and say nothing about the data in a beat. The block staging is cut as well. Its stand-in keeps the valid, completion and tag pipeline of ``sgr_cube_stage`` with the same five cycles from the last pair of a block to the tile write, and carries no data. The input skid register is replaced by wires, so the harness drives the writer's logic behind it directly, and ``grant_i`` and ``abort_i`` are tied low, which leaves the aborted bits at zero. A location of the cube is picked as a symbolic tile number ``t`` and range bin ``r`` that stay fixed for the whole run, and a counter per slot counts the accepted bursts at that location.
 
 .. list-table::
    :header-rows: 1
@@ -938,10 +940,10 @@ A raw frame has ``T = 12 L / 16`` tiles of 256 bytes per bin, so ``T * 256 = P``
 The harness assumes:
 
 - Frames arrive one after another with their chirps in order, at least one beat per chirp and ``last_chirp`` on chirp ``12 L - 1``. A frame takes a slot only after the previous frame of that slot has raised ``front_done_o``, as the frame sequencer guarantees.
-- The frame context of a slot does not change while the slot holds a frame.
+- The frame context of a slot does not change while the slot holds a frame. A frame's context is in place from the cycle before its first beat, as control sets it at the grant, long before the chirp has passed the range path.
 - In a compressed frame the beat that closes a chirp carries the last channel pair, as the range FFT sends it. Which pairs and bins come before it is free.
 - The memory port pops a beat only for an accepted burst, and raises ``wr_done_i`` only for a burst whose last beat it has popped, in the order the bursts were accepted. The order follows from the single AXI ID of the cube writer.
-- ``abort_i`` is tied low, so aborted frames are not covered.
+- ``grant_i`` and ``abort_i`` are tied low, so aborted frames are not covered.
 
 The k-induction closes on invariants that tie the two tile records to the input position, to the blocks in the staging pipeline, to the bursts already counted and to the outstanding count of each slot. The blocks in flight all belong to one compressed tile, and a block that completes its tile is the youngest of them, because the last pair of a block waits while a completing block is in flight. The invariants are checked as assertions, never assumed. A planted fault that ends a tile one bin early, and another that raises ``front_done_o`` with one burst still outstanding, each fail the proof. So do a compressed tile closed after 16 chirps and a compressed plane stepped by the raw plane size.
 

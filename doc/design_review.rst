@@ -86,8 +86,8 @@ Second review
      - Top-level reset of block and memory together in mid-traffic (``dv/top/e2e_reset_all.f``) and of the block alone after ``IDLE`` with the memory kept running (``dv/top/e2e_reset_block.f``).
    * - After an early frame marker, the aborted frame's last chirp still in the repair unit and FFT reaches the cube writer and is taken as the new frame's first chirp.
      - high
-     - Each chirp carries its frame number to the cube writer, which discards every sample of an aborted frame. The slot is freed only after the frame's writes have returned.
-     - Cube writer unit test of an abort with chirps of the aborted frame still arriving; top-level abort followed by good frames (``dv/top/abort_then_good.f``).
+     - Each chirp carries its frame number to the cube writer, which takes a sample only for the frame that holds its slot and is not aborted. The slot is freed only after the frame's writes have returned.
+     - Cube writer unit tests of an abort with chirps of the aborted frame still arriving, and of late chirps of two aborted frames of one slot after the slot is granted to a third (``cube_writer_abort_reuse``); top-level abort followed by good frames (``dv/top/abort_then_good.f``).
    * - A lost TLAST on the last chirp of a frame costs the whole frame, because the chirp stays open until the next frame's marker.
      - high
      - A chirp closes at its ``N``-th beat, and an open short chirp closes after ``chirp_timeout`` cycles without beats.

@@ -11,7 +11,9 @@ module sgr_cube_writer
   input  logic                      in_valid_i,
   output logic                      in_ready_o,
   input  bin_beat_t                 in_i,
-  // ABORT OF A FRAME
+  // GRANT AND ABORT OF A FRAME
+  input  logic                      grant_i,
+  input  logic                      grant_slot_i,
   input  logic                      abort_i,
   input  logic                      abort_slot_i,
   input  logic        [FRAME_W-1:0] abort_frame_i,
@@ -92,8 +94,8 @@ module sgr_cube_writer
   logic [1:0] warm_q, warm_d;  // first beat of the tile has reached the queue
 
   // INPUT REGISTERS
-  // Range bins and aborts are registered at the boundary, so that no port
-  // reaches the tile address logic in the cycle that decodes it. Both take
+  // Range bins, grants and aborts are registered at the boundary, so that no
+  // port reaches the tile address logic in the cycle that decodes it. All take
   // the same cycle, so the unit sees them in the order they came. The
   // compress bit of a beat's slot travels with the beat.
   logic                            beat_valid;
@@ -101,6 +103,8 @@ module sgr_cube_writer
   bin_beat_t                       beat;
   logic      [$bits(bin_beat_t):0] in_data;
   logic      [$bits(bin_beat_t):0] beat_data;
+  logic                            grant_q;
+  logic                            grant_slot_q;
   logic                            abort_q;
   logic                            abort_slot_q;
   logic      [        FRAME_W-1:0] abort_frame_q;
@@ -122,23 +126,28 @@ module sgr_cube_writer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      grant_q <= 1'b0;
+      grant_slot_q <= 1'b0;
       abort_q <= 1'b0;
       abort_slot_q <= 1'b0;
       abort_frame_q <= '0;
     end else begin
+      grant_q <= grant_i;
+      grant_slot_q <= grant_slot_i;
       abort_q <= abort_i;
       abort_slot_q <= abort_slot_i;
       abort_frame_q <= abort_frame_i;
     end
   end
 
-  // ABORTS SEEN, PER SLOT
-  logic [1:0]              abort_seen;
-  logic [1:0][FRAME_W-1:0] abort_seen_frame;
+  // LIVE FRAME PER SLOT
+  // A beat or block is taken only for the frame that holds its slot now and
+  // is not aborted. An abort in this cycle names the slot's frame.
+  logic [1:0][FRAME_W-1:0] live_frame;
+  logic [1:0]              live_aborted;
 
-  function automatic logic aborted(input logic slot, input logic [FRAME_W-1:0] frame);
-    return (abort_seen[slot] && abort_seen_frame[slot] == frame) ||
-        (abort_q && abort_slot_q == slot && abort_frame_q == frame);
+  function automatic logic live(input logic slot, input logic [FRAME_W-1:0] frame);
+    return frame == live_frame[slot] && !live_aborted[slot] && !(abort_q && abort_slot_q == slot);
   endfunction
 
   // INPUT
@@ -189,7 +198,7 @@ module sgr_cube_writer
   end
 
   assign accept = beat_valid && beat_ready;
-  assign discard = aborted(beat.desc.slot, beat.desc.frame);
+  assign discard = !live(beat.desc.slot, beat.desc.frame);
   assign take = accept && !discard;
   assign write = take && !compress;
   assign stage_valid = take && compress;
@@ -208,7 +217,7 @@ module sgr_cube_writer
   assign stage_tag.complete = stage_complete;
 
   // Blocks of an aborted frame are dropped on their way out of the encoder
-  assign block_discard = aborted(block_tag.slot, block_tag.frame);
+  assign block_discard = !live(block_tag.slot, block_tag.frame);
   assign block_write = block_valid && !block_discard;
 
   // TILE WRITE
@@ -556,11 +565,13 @@ module sgr_cube_writer
     .block_double_i    (block_double),
     .tile_double_i     (tile_double),
     .tile_double_slot_i(tile_tag_q[arrive_tile].slot),
+    .slot_frame_i      ({ctx_i[1].frame, ctx_i[0].frame}),
+    .grant_i           (grant_q),
+    .grant_slot_i      (grant_slot_q),
     .abort_i           (abort_q),
     .abort_slot_i      (abort_slot_q),
-    .abort_frame_i     (abort_frame_q),
-    .abort_seen_o      (abort_seen),
-    .abort_seen_frame_o(abort_seen_frame),
+    .live_frame_o      (live_frame),
+    .live_aborted_o    (live_aborted),
     .front_done_o      (front_done_o),
     .front_done_slot_o (front_done_slot_o),
     .abort_done_o      (abort_done_o),
@@ -597,6 +608,11 @@ module sgr_cube_writer
   `SGR_ASSERT(in_stable, in_valid_i && !in_ready_o |=> in_valid_i)
   `SGR_ASSERT_KNOWN(req_valid_known, wr_req_valid_o)
   `SGR_ASSERT_KNOWN(in_ready_known, in_ready_o)
+  `SGR_ASSERT(abort_of_live_frame, abort_q |-> abort_frame_q == live_frame[abort_slot_q])
+  for (genvar t = 0; t < 2; t++) begin : g_check_tile
+    `SGR_ASSERT(tile_of_live_frame,
+                tile_state_q[t] != TileEmpty && !tile_abort_q[t] |-> tile_tag_q[t].frame == live_frame[tile_tag_q[t].slot] && !live_aborted[tile_tag_q[t].slot])
+  end
   `SGR_ASSERT(zero_strobe_only_aborted,
               wr_data_pop_i && wr_strb_o == '0 |-> tile_abort_q[data_tile_q] || data_abort_now)
   `SGR_COVER(abort_full_tile, abort_q && tile_state_q != {TileEmpty, TileEmpty})

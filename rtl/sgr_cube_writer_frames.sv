@@ -1,4 +1,4 @@
-// Per-slot write counts, frame completion, aborts and error flags of the cube writer.
+// Per-slot write counts, live frames, completion, aborts and error flags of the cube writer.
 `include "sgr_assert.svh"
 
 module sgr_cube_writer_frames
@@ -7,40 +7,42 @@ module sgr_cube_writer_frames
   parameter  int unsigned MAX_OUT = 32,                  // bursts accepted and not yet done
   localparam int unsigned OUT_W   = $clog2(MAX_OUT) + 1
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
   // BURSTS
-  input  logic                                  req_accept_i,
-  input  logic                                  req_slot_i,
-  input  logic                                  req_hold_i,
-  input  logic                                  frame_issued_i,      // last burst of a frame
-  input  logic                                  wr_done_i,
-  input  logic                                  wr_err_i,
-  output logic       [    OUT_W:0]              out_total_o,
+  input  logic                              req_accept_i,
+  input  logic                              req_slot_i,
+  input  logic                              req_hold_i,
+  input  logic                              frame_issued_i,      // last burst of a frame
+  input  logic                              wr_done_i,
+  input  logic                              wr_err_i,
+  output logic       [OUT_W:0]              out_total_o,
   // ERROR SOURCES
-  input  logic                                  in_take_i,
-  input  logic                                  in_slot_i,
-  input  err_flags_t                            in_err_i,
-  input  logic                                  block_write_i,
-  input  logic                                  block_slot_i,
-  input  logic                                  block_clip_i,
-  input  logic                                  block_double_i,
-  input  logic                                  tile_double_i,
-  input  logic                                  tile_double_slot_i,
-  // ABORTS
-  input  logic                                  abort_i,
-  input  logic                                  abort_slot_i,
-  input  logic       [FRAME_W-1:0]              abort_frame_i,
-  output logic       [        1:0]              abort_seen_o,
-  output logic       [        1:0][FRAME_W-1:0] abort_seen_frame_o,
+  input  logic                              in_take_i,
+  input  logic                              in_slot_i,
+  input  err_flags_t                        in_err_i,
+  input  logic                              block_write_i,
+  input  logic                              block_slot_i,
+  input  logic                              block_clip_i,
+  input  logic                              block_double_i,
+  input  logic                              tile_double_i,
+  input  logic                              tile_double_slot_i,
+  // GRANTS AND ABORTS
+  input  logic       [    1:0][FRAME_W-1:0] slot_frame_i,        // frame of each slot's context
+  input  logic                              grant_i,
+  input  logic                              grant_slot_i,
+  input  logic                              abort_i,
+  input  logic                              abort_slot_i,
+  output logic       [    1:0][FRAME_W-1:0] live_frame_o,
+  output logic       [    1:0]              live_aborted_o,
   // COMPLETION
-  output logic                                  front_done_o,
-  output logic                                  front_done_slot_o,
-  output logic                                  abort_done_o,
-  output logic                                  abort_done_slot_o,
-  output logic                                  err_valid_o,
-  output logic                                  err_slot_o,
-  output err_flags_t                            err_flags_o
+  output logic                              front_done_o,
+  output logic                              front_done_slot_o,
+  output logic                              abort_done_o,
+  output logic                              abort_done_slot_o,
+  output logic                              err_valid_o,
+  output logic                              err_slot_o,
+  output err_flags_t                        err_flags_o
 );
 
   // OUTSTANDING WRITES PER SLOT
@@ -68,17 +70,15 @@ module sgr_cube_writer_frames
   end
 
   // FRAME COMPLETION AND ERRORS
-  logic       [1:0]              issued_q;  // every burst of the frame accepted
-  err_flags_t [1:0]              err_q;
-  logic       [1:0]              abort_valid_q;
-  logic       [1:0][FRAME_W-1:0] abort_num_q;
-  logic       [1:0]              abort_pend_q;
-  logic       [1:0]              abort_pend_d;
-  logic                          front_now;
-  logic                          front_slot;
-  logic                          abort_done_now;
-  logic                          abort_done_slot;
-  logic                          abort_blocked;
+  logic       [1:0] issued_q;  // every burst of the frame accepted
+  err_flags_t [1:0] err_q;
+  logic       [1:0] abort_pend_q;
+  logic       [1:0] abort_pend_d;
+  logic             front_now;
+  logic             front_slot;
+  logic             abort_done_now;
+  logic             abort_done_slot;
+  logic             abort_blocked;
 
   assign front_now = (issued_q[0] && out_q[0] == '0) || (issued_q[1] && out_q[1] == '0);
   assign front_slot = !(issued_q[0] && out_q[0] == '0);
@@ -86,8 +86,6 @@ module sgr_cube_writer_frames
   assign abort_blocked = req_hold_i && req_slot_i == abort_done_slot;
   assign abort_done_now = abort_pend_q[abort_done_slot] && out_q[abort_done_slot] == '0 &&
       !abort_blocked;
-  assign abort_seen_o = abort_valid_q;
-  assign abort_seen_frame_o = abort_num_q;
 
   always_comb begin
     abort_pend_d = abort_pend_q;
@@ -105,8 +103,6 @@ module sgr_cube_writer_frames
       older_slot_q <= 1'b0;
       issued_q <= '0;
       err_q <= '0;
-      abort_valid_q <= '0;
-      abort_num_q <= '0;
       abort_pend_q <= '0;
       front_done_o <= 1'b0;
       front_done_slot_o <= 1'b0;
@@ -156,16 +152,41 @@ module sgr_cube_writer_frames
       end
 
       if (abort_i) begin
-        abort_valid_q[abort_slot_i] <= 1'b1;
-        abort_num_q[abort_slot_i] <= abort_frame_i;
         issued_q[abort_slot_i] <= 1'b0;
       end
     end
   end
 
+  // LIVE FRAME PER SLOT
+  // The frame of a slot's context counts as aborted from its abort up to the
+  // slot's next grant, which also brings the next frame's context. Chirps of
+  // an aborted frame keep coming from the range path after the slot has gone
+  // free, and after it has been granted again they no longer match its frame.
+  logic [1:0][FRAME_W-1:0] live_frame_q;
+  logic [1:0]              live_aborted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_frame_q   <= '0;
+      live_aborted_q <= '0;
+    end else begin
+      live_frame_q <= slot_frame_i;
+      if (grant_i) begin
+        live_aborted_q[grant_slot_i] <= 1'b0;
+      end
+      if (abort_i) begin
+        live_aborted_q[abort_slot_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign live_frame_o   = live_frame_q;
+  assign live_aborted_o = live_aborted_q;
+
   // CHECKS
   `SGR_ASSERT(done_only_outstanding, wr_done_i |-> out_q != '0)
   `SGR_ASSERT(outstanding_bounded, out_total_o <= (OUT_W + 1)'(MAX_OUT))
   `SGR_ASSERT(frame_issued_on_accept, frame_issued_i |-> req_accept_i)
+  `SGR_ASSERT(grant_apart_from_abort, grant_i && abort_i |-> grant_slot_i != abort_slot_i)
 
 endmodule

@@ -279,6 +279,8 @@ module sgr_top
     .in_valid_i       (bin_valid),
     .in_ready_o       (bin_ready),
     .in_i             (bin_beat),
+    .grant_i          (frame_grant),
+    .grant_slot_i     (frame_slot),
     .abort_i          (frame_abort),
     .abort_slot_i     (frame_abort_slot),
     .abort_frame_i    (frame_abort_num),

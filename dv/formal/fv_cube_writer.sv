@@ -64,6 +64,8 @@ module fv_cube_writer
     .in_valid_i       (in_valid_i),
     .in_ready_o       (in_ready),
     .in_i             (in_beat),
+    .grant_i          (1'b0),
+    .grant_slot_i     (1'b0),
     .abort_i          (1'b0),
     .abort_slot_i     (1'b0),
     .abort_frame_i    ('0),
@@ -244,8 +246,11 @@ module fv_cube_writer
           assume (ctx_i[s] == ctx_q[s]);
         end
       end
+      // Control grants a frame its slot and context well ahead of its first beat
       if (in_valid_i && !arriving_q) begin
         assume (!busy_q[frame_slot_i]);
+        assume (ctx_i[frame_slot_i].frame == frame_q + 1'b1);
+        assume (ctx_q[frame_slot_i].frame == frame_q + 1'b1);
       end
       // The range FFT closes every chirp with its last channel pair
       if (in_valid_i && chirp_end_i && compress[beat_slot]) begin
@@ -383,7 +388,8 @@ module fv_cube_writer
 
   always_comb begin
     if (rst_ni && past_valid_q) begin
-      assert (u_dut.tile_abort_q == '0 && u_dut.u_frames.abort_valid_q == '0 && u_dut.u_frames.abort_pend_q == '0);
+      assert (u_dut.tile_abort_q == '0 && u_dut.u_frames.live_aborted_q == '0 && u_dut.u_frames.abort_pend_q == '0);
+      assert (u_dut.u_frames.live_frame_q[0] == ctx_q[0].frame && u_dut.u_frames.live_frame_q[1] == ctx_q[1].frame);
       assert (u_dut.tile_state_q[0] != 2'd3 && u_dut.tile_state_q[1] != 2'd3);
       if (!arriving_q && !flight) begin
         assert (u_dut.tile_state_q[u_dut.fill_q] != 2'd1);
@@ -484,6 +490,7 @@ module fv_cube_writer
       end
       if (arriving_q) begin
         assert (busy_q[arrive_slot_q]);
+        assert (ctx_q[arrive_slot_q].frame == frame_q);
         assert ((CHIRP_W + 1)'(chirp_q) < chirps[arrive_slot_q]);
         assert (arrive_tile == done_tiles[arrive_slot_q] + (TILE_NUM_W + 1)'(flight_owed[arrive_slot_q]));
       end
@@ -506,6 +513,7 @@ module fv_cube_writer
           assert (stage_tag[k].slot == flight_slot_q);
           assert (TILE_NUM_W'(stage_tag[k].chirp >> BLOCK_TILE_W) == flight_tile_q);
           assert (stage_tag[k].n_log2 == ctx_q[flight_slot_q].prof.n_log2);
+          assert (stage_tag[k].frame == ctx_q[flight_slot_q].frame);
           assert (stage_tag[k].complete == u_dut.u_stage.complete_q[k]);
         end
         if (u_dut.u_stage.complete_q[k]) begin

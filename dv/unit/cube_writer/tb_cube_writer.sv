@@ -27,6 +27,8 @@ module tb_cube_writer;
   logic                     in_valid;
   logic                     in_ready;
   bin_beat_t                in_beat;
+  logic                     grant;
+  logic                     grant_slot;
   logic                     abort;
   logic                     abort_slot;
   logic       [FRAME_W-1:0] abort_frame;
@@ -55,6 +57,8 @@ module tb_cube_writer;
     .in_valid_i       (in_valid),
     .in_ready_o       (in_ready),
     .in_i             (in_beat),
+    .grant_i          (grant),
+    .grant_slot_i     (grant_slot),
     .abort_i          (abort),
     .abort_slot_i     (abort_slot),
     .abort_frame_i    (abort_frame),
@@ -304,12 +308,17 @@ module tb_cube_writer;
     end
   endtask
 
+  // The frame's context follows its grant by one cycle, as in control
   task automatic claim_slot(int slot, int frame);
     while (!slot_free[slot]) @(posedge clk);
     slot_free[slot]   = 1'b0;
     slot_frame[slot]  = frame;
     frame_slot[frame] = slot;
-    ctx[slot].frame   = FRAME_W'(frame);
+    grant <= 1'b1;
+    grant_slot <= 1'(slot);
+    @(posedge clk);
+    grant <= 1'b0;
+    ctx[slot].frame = FRAME_W'(frame);
   endtask
 
   // The abort comes while beats of the frame are still queued
@@ -1268,6 +1277,8 @@ module tb_cube_writer;
     err_flags_t want;
     ecc_inject = '0;
     in_beat = '0;
+    grant = 1'b0;
+    grant_slot = 1'b0;
     abort = 1'b0;
     abort_slot = 1'b0;
     abort_frame = '0;
