@@ -51,7 +51,7 @@ set registered_inputs(sgr_ctrl) {
   mem_stat_bursts_i mem_stat_active_i sat_count_i dropped_beats_i excess_chirps_i rwin_addr_i
   dwin_bank_i dwin_addr_i cal_rd_en_i cal_addr_i map_rd_en_i map_addr_i
 }
-# sgr_cube_writer: 96 registered outputs, 289 logic, 828 registered inputs, 21 logic
+# sgr_cube_writer: 96 registered outputs, 289 logic, 828 registered inputs, 23 logic
 set registered_outputs(sgr_cube_writer) {
   err_valid_o err_slot_o err_flags_o ecc_event_o in_ready_o wr_req_o front_done_o front_done_slot_o
   abort_done_o abort_done_slot_o
