@@ -87,7 +87,7 @@ model:
 dynamic_range:
 	$(TIMED) python3 dv/model/one_bin_sweep.py
 
-# The read-tag harness of make formal at depth 38, whose last step is the first where the
+# The read-tag harness of make formal at depth 40, whose last step is the first where the
 # Doppler client can hold all 24 tags. It runs abc bmc3, which is faster on this harness than
 # smtbmc with bitwuzla, yices or boolector. A time-out after 6 hours fails the target, as does
 # any result but PASS.

@@ -31,6 +31,7 @@ rtl/sgr_cube_stage.sv
 rtl/sgr_tile_buffer.sv
 rtl/sgr_cube_writer_frames.sv
 rtl/sgr_cube_writer.sv
+rtl/sgr_mem_slice.sv
 rtl/sgr_mem_port.sv
 rtl/sgr_doppler_results.sv
 rtl/sgr_doppler_output.sv

@@ -112,9 +112,53 @@ module sgr_mem_port
     return cut;
   endfunction
 
+  // CLIENT REQUEST SLICES
+  // Arbitration, the 4 KiB cut and the tag limit work from these registers, so that no request
+  // input reaches an output in its own cycle and every ready output comes from a flop.
+  logic [NUM_WR_CLIENTS-1:0] wr_held;  // request in the client's slice
+  wr_req_t [NUM_WR_CLIENTS-1:0] wr_held_req;
+  logic [NUM_WR_CLIENTS-1:0] wr_accept;
+  logic [NUM_WR_CLIENTS-1:0] wr_grant;
+  logic [NUM_RD_CLIENTS-1:0] rd_held;
+  rd_req_t [NUM_RD_CLIENTS-1:0] rd_held_req;
+  logic [NUM_RD_CLIENTS-1:0] rd_accept;
+  logic [NUM_RD_CLIENTS-1:0] rd_grant;
+
+  for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr_slice
+    sgr_mem_slice #(
+      .WIDTH($bits(wr_req_t))
+    ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wr_req_valid_i[c]),
+      .in_ready_o (wr_req_ready_o[c]),
+      .in_data_i  (wr_req_i[c]),
+      .out_valid_o(wr_held[c]),
+      .out_ready_i(wr_grant[c]),
+      .out_data_o (wr_held_req[c])
+    );
+  end
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_slice
+    sgr_mem_slice #(
+      .WIDTH($bits(rd_req_t))
+    ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_req_valid_i[c]),
+      .in_ready_o (rd_req_ready_o[c]),
+      .in_data_i  (rd_req_i[c]),
+      .out_valid_o(rd_held[c]),
+      .out_ready_i(rd_grant[c]),
+      .out_data_o (rd_held_req[c])
+    );
+  end
+
+  assign wr_accept = wr_req_valid_i & wr_req_ready_o;
+  assign rd_accept = rd_req_valid_i & rd_req_ready_o;
+
   // READ ARBITER
   logic [NUM_RD_CLIENTS-1:0] rd_eligible;
-  logic [NUM_RD_CLIENTS-1:0] rd_grant;
   logic [NUM_RD_CLIENTS-1:0][RESERVE_W-1:0] reserved_q, reserved_d;
   logic rd_turn_q;  // read client preferred in the next tie
   logic rs_valid_q;
@@ -127,17 +171,15 @@ module sgr_mem_port
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
       logic [RESERVE_W:0] need;
       logic [RESERVE_W:0] limit;
-      rd_cut[c] = cut_request(rd_req_i[c].addr, rd_req_i[c].len);
+      rd_cut[c] = cut_request(rd_held_req[c].addr, rd_held_req[c].len);
       limit = (c == RD_DOPPLER) ? (RESERVE_W + 1)'(DOPPLER_TAGS) : (RESERVE_W + 1)'(ANGLE_TAGS);
       need = {1'b0, reserved_q[c]} + (rd_cut[c].split ? 2 : 1);
-      rd_eligible[c] = rd_req_valid_i[c] && !rs_valid_q && rst_ni && (need <= limit);
+      rd_eligible[c] = rd_held[c] && !rs_valid_q && (need <= limit);
     end
     rd_grant = '0;
     if (rd_eligible[rd_turn_q]) rd_grant[rd_turn_q] = 1'b1;
     else if (rd_eligible[!rd_turn_q]) rd_grant[!rd_turn_q] = 1'b1;
   end
-
-  assign rd_req_ready_o = rd_grant;
 
   // READ SPLIT AND AR
   logic ar_load;
@@ -177,7 +219,7 @@ module sgr_mem_port
     if (|rd_grant) begin
       rs_client_q <= rd_grant[1];
       rs_cut_q <= rd_cut[rd_grant[1]];
-      rs_dest_q <= rd_req_i[rd_grant[1]].dest;
+      rs_dest_q <= rd_held_req[rd_grant[1]].dest;
     end else if (ar_load) begin
       rs_cut_q.addr <= rs_cut_q.next_addr;
       rs_cut_q.len <= rs_cut_q.next_len;
@@ -323,7 +365,6 @@ module sgr_mem_port
   // split request. Their B responses can be held back by the slave for a long time, and without
   // the reserve their queued bursts would take every slot from the cube writer and ingress would
   // overflow.
-  logic [NUM_WR_CLIENTS-1:0] wr_grant;
   logic [1:0] wr_grant_index;
   logic ws_valid_q;
   logic [1:0] ws_client_q;
@@ -336,9 +377,9 @@ module sgr_mem_port
   always_comb begin
     wr_grant = '0;
     wr_grant_index = '0;
-    if (!ws_valid_q && rst_ni) begin
+    if (!ws_valid_q) begin
       for (int c = NUM_WR_CLIENTS - 1; c >= 0; c--) begin
-        if (wr_req_valid_i[c] && (c == WR_CUBE || other_room)) begin
+        if (wr_held[c] && (c == WR_CUBE || other_room)) begin
           wr_grant = '0;
           wr_grant[c] = 1'b1;
           wr_grant_index = 2'(c);
@@ -346,8 +387,6 @@ module sgr_mem_port
       end
     end
   end
-
-  assign wr_req_ready_o = wr_grant;
 
   // WRITE SPLIT AND AW
   logic aw_load;
@@ -382,7 +421,7 @@ module sgr_mem_port
   always_ff @(posedge clk_i) begin
     if (|wr_grant) begin
       ws_client_q <= wr_grant_index;
-      ws_cut_q <= cut_request(wr_req_i[wr_grant_index].addr, wr_req_i[wr_grant_index].len);
+      ws_cut_q <= cut_request(wr_held_req[wr_grant_index].addr, wr_held_req[wr_grant_index].len);
     end else if (aw_load) begin
       ws_cut_q.addr  <= ws_cut_q.next_addr;
       ws_cut_q.len   <= ws_cut_q.next_len;
@@ -663,7 +702,7 @@ module sgr_mem_port
         beat_event_q[c] <= w_fire && wclient_q == 2'(c);
         burst_event_q[c] <= awvalid_q && m_axi_awready_i && awid_q == 2'(c);
         active_q[c] <= wr_req_valid_i[c] || pending_q[c] != '0;
-        pending_q[c] <= pending_q[c] + (wr_grant[c] ? PENDING_W'(wr_req_i[c].len) + 1'b1 : '0)
+        pending_q[c] <= pending_q[c] + (wr_accept[c] ? PENDING_W'(wr_req_i[c].len) + 1'b1 : '0)
             - PENDING_W'(w_fire && wclient_q == 2'(c));
       end
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
@@ -671,7 +710,7 @@ module sgr_mem_port
         burst_event_q[NUM_WR_CLIENTS+c] <= arvalid_q && m_axi_arready_i && ar_client_q == c[0];
         active_q[NUM_WR_CLIENTS+c] <= rd_req_valid_i[c] || pending_q[NUM_WR_CLIENTS+c] != '0;
         pending_q[NUM_WR_CLIENTS+c] <= pending_q[NUM_WR_CLIENTS+c]
-            + (rd_grant[c] ? PENDING_W'(rd_req_i[c].len) + 1'b1 : '0)
+            + (rd_accept[c] ? PENDING_W'(rd_req_i[c].len) + 1'b1 : '0)
             - PENDING_W'(rd_resp_valid_q[c]);
       end
     end
@@ -696,7 +735,8 @@ module sgr_mem_port
   assign stat_active_o = stat_active_q;
 
   // IDLE
-  assign idle_o = !rs_valid_q && !arvalid_q && (tag_busy_q == '0) && !r_valid_q
+  assign idle_o = (wr_held == '0) && (rd_held == '0)
+      && !rs_valid_q && !arvalid_q && (tag_busy_q == '0) && !r_valid_q
       && !ws_valid_q && !awvalid_q && (cmd_count_q == '0) && !wvalid_q
       && (bq_count_q == '0) && (slot_busy_q == '0);
 
@@ -737,8 +777,8 @@ module sgr_mem_port
       m_axi_arvalid_o |-> {1'b0, m_axi_araddr_o[PAGE_LSB-1:BEAT_LSB]} + m_axi_arlen_o[PAGE_BEAT_W:0] < 8'd128)
   `SGR_ASSERT(aw_len_a, m_axi_awvalid_o |-> 32'(m_axi_awlen_o) < MAX_BURST)
   `SGR_ASSERT(ar_len_a, m_axi_arvalid_o |-> 32'(m_axi_arlen_o) < MAX_BURST)
-  `SGR_ASSERT(wr_align_a, |wr_grant |-> wr_req_i[wr_grant_index].addr[BEAT_LSB-1:0] == '0)
-  `SGR_ASSERT(rd_align_a, |rd_grant |-> rd_req_i[rd_grant[1]].addr[BEAT_LSB-1:0] == '0)
+  `SGR_ASSERT(wr_align_a, |wr_grant |-> wr_held_req[wr_grant_index].addr[BEAT_LSB-1:0] == '0)
+  `SGR_ASSERT(rd_align_a, |rd_grant |-> rd_held_req[rd_grant[1]].addr[BEAT_LSB-1:0] == '0)
   `SGR_ASSERT(tag_unique_a, ar_load |-> !tag_busy_q[free_tag])
   `SGR_ASSERT(r_tag_known_a, r_valid_q |-> tag_busy_q[r_tag_q])
   `SGR_ASSERT(r_last_a, r_known |-> r_last_q == (tag_left_q[r_tag_q] == '0))

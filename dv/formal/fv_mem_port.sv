@@ -407,9 +407,11 @@ module fv_mem_port
   end
 
 `else
-  // A split read request takes three cycles to pass the split stage, so the
-  // Doppler limit is reached no sooner than step 37. The write side has no
-  // path into the read side and runs without its environment here.
+  // A split read request takes three cycles to pass the split stage, and a
+  // request waits a cycle in its client's slice, which takes none in the
+  // first cycle after reset. The Doppler limit is therefore reached no sooner
+  // than step 39. The write side has no path into the read side and runs
+  // without its environment here.
   always_comb begin
     if (rst_ni && past_valid_q) begin
       cover (32'(held[RD_DOPPLER]) == DOPPLER_TAGS);

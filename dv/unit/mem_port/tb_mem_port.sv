@@ -23,9 +23,11 @@ module tb_mem_port;
   } write_t;
 
   typedef struct {
-    int unsigned client;
-    addr_t       addr;
-    int unsigned len;
+    int unsigned     client;
+    addr_t           addr;
+    int unsigned     len;
+    bit              first;     // first piece of its request
+    longint unsigned accepted;  // cycle of the request handshake
   } piece_t;
 
   typedef struct {
@@ -240,7 +242,7 @@ module tb_mem_port;
   beat_t wr_beats[NUM_WR_CLIENTS][$];  // beats not yet popped
   strb_t wr_beat_strb[NUM_WR_CLIENTS][$];
   piece_t aw_expect[NUM_WR_CLIENTS][$];
-  piece_t ar_expect[$];
+  piece_t ar_expect[NUM_RD_CLIENTS][$];  // per client, as AR order across clients is free
   addr_t aw_issued[NUM_WR_CLIENTS][$];  // burst addresses awaiting B
   int unsigned w_owner[$];  // client of each presented AW, in W order
   int unsigned w_beats_left[$];
@@ -266,6 +268,7 @@ module tb_mem_port;
   int unsigned resets;
   int unsigned b_held_cycles;  // a failing B waited behind a read error
   bit aw_new;
+  int ar_second;  // read client whose split request has its second piece next on AR
 
   // HELPERS
   function automatic int unsigned random32();
@@ -309,12 +312,15 @@ module tb_mem_port;
     beats_to_page = (4096 - addr[11:0]) / BEAT_BYTES;
     piece.client = client;
     piece.addr = addr;
+    piece.first = 1'b1;
+    piece.accepted = cycle;
     if (len + 1 <= beats_to_page) begin
       piece.len = len;
       out.push_back(piece);
     end else begin
       piece.len = beats_to_page - 1;
       out.push_back(piece);
+      piece.first = 1'b0;
       piece.addr = addr + addr_t'(beats_to_page * BEAT_BYTES);
       piece.len  = len - beats_to_page;
       out.push_back(piece);
@@ -336,7 +342,22 @@ module tb_mem_port;
     return base + offset;
   endfunction
 
+  // Requests made and not yet accepted, kept apart from the request signals because a request
+  // made earlier in the same cycle is not on them yet
+  bit offered[NUM_CLIENTS];
+  addr_t offered_addr[NUM_CLIENTS];
+  int unsigned offered_len[NUM_CLIENTS];
+
+  function automatic bit overlaps(addr_t a, int unsigned a_len, addr_t b, int unsigned b_len);
+    return a < b + addr_t'((b_len + 1) * BEAT_BYTES) && b < a + addr_t'((a_len + 1) * BEAT_BYTES);
+  endfunction
+
   function automatic bit range_free(addr_t addr, int unsigned len, bit for_write);
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (offered[c] && (for_write || c < NUM_WR_CLIENTS) &&
+          overlaps(addr, len, offered_addr[c], offered_len[c]))
+        return 0;
+    end
     for (int unsigned b = 0; b <= len; b++) begin
       beat_addr_t beat = beat_of(addr + addr_t'(b * BEAT_BYTES));
       if (busy_writes.exists(beat) && busy_writes[beat] != 0) return 0;
@@ -365,6 +386,9 @@ module tb_mem_port;
       ok   = range_free(addr, len, 1'b1);
     end
     if (!ok) return;
+    offered[c] = 1'b1;
+    offered_addr[c] = addr;
+    offered_len[c] = len;
     wr_req_valid[c] <= 1'b1;
     wr_req[c].addr  <= addr;
     wr_req[c].len   <= BURST_LEN_W'(len);
@@ -388,6 +412,9 @@ module tb_mem_port;
     dest = dest_next[c];
     if (dest + len >= DEST_SPACE) dest = 0;
     for (int unsigned b = 0; b <= len; b++) if (dest_expect[c][dest+b].valid) return;
+    offered[NUM_WR_CLIENTS+c] = 1'b1;
+    offered_addr[NUM_WR_CLIENTS+c] = addr;
+    offered_len[NUM_WR_CLIENTS+c] = len;
     rd_req_valid[c] <= 1'b1;
     rd_req[c].addr <= addr;
     rd_req[c].len <= BURST_LEN_W'(len);
@@ -417,6 +444,7 @@ module tb_mem_port;
     end
     cut(c, w.addr, w.len, pieces);
     if (pieces.size() > 1) split_requests++;
+    for (int h = 0; h < c; h++) if (aw_expect[h].size() != 0) priority_checks++;
     foreach (pieces[k]) aw_expect[c].push_back(pieces[k]);
     wr_accepted[c].push_back(w);
     pending[c] += w.len + 1;
@@ -438,8 +466,21 @@ module tb_mem_port;
     dest_used[c] += len + 1;
     cut(NUM_WR_CLIENTS + c, addr, len, pieces);
     if (pieces.size() > 1) split_requests++;
-    foreach (pieces[k]) ar_expect.push_back(pieces[k]);
+    foreach (pieces[k]) ar_expect[c].push_back(pieces[k]);
     pending[NUM_WR_CLIENTS+c] += len + 1;
+  endtask
+
+  // Write priority, seen on AW: the port takes requests from its client registers in priority
+  // order, so a request of a higher-priority client accepted no later than this one must
+  // already have had its AW.
+  task automatic check_write_priority(piece_t p);
+    for (int h = 0; h < int'(p.client); h++) begin
+      foreach (aw_expect[h][k]) begin
+        if (aw_expect[h][k].first && aw_expect[h][k].accepted <= p.accepted)
+          fail($sformatf("AW of write client %0d (accepted in cycle %0d) before client %0d (cycle %0d)",
+                         p.client, p.accepted, h, aw_expect[h][k].accepted));
+      end
+    end
   endtask
 
   task automatic release_read_beats(addr_t addr, int unsigned len);
@@ -462,17 +503,6 @@ module tb_mem_port;
         if (rd_req_valid[c] || pending[NUM_WR_CLIENTS+c] != 0) count_active[NUM_WR_CLIENTS+c]++;
       end
 
-      // write priority
-      for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
-        if (wr_req_valid[c] && wr_req_valid[0]) begin
-          priority_checks++;
-          if (wr_req_ready[c])
-            fail($sformatf("write client %0d granted while the cube writer waits", c));
-        end
-      end
-      if (|(wr_req_ready & ~wr_req_valid)) fail("write ready without a request");
-      if (|(rd_req_ready & ~rd_req_valid)) fail("read ready without a request");
-
       // AW presented, which opens its W
       if (awvalid && aw_new) begin
         w_owner.push_back(awid);
@@ -486,6 +516,7 @@ module tb_mem_port;
           fail($sformatf("AW on ID %0d with no request", awid));
         end else begin
           p = aw_expect[awid].pop_front();
+          if (p.first) check_write_priority(p);
           if (p.addr != awaddr || p.len != awlen)
             fail(
                 $sformatf(
@@ -529,15 +560,24 @@ module tb_mem_port;
         end
       end
 
+      // An AR is the next piece of one read client. The second piece of a split request
+      // follows its first, and two clients whose next pieces are equal are told apart by
+      // their acceptance cycles.
       if (arvalid && arready) begin
         piece_t p;
-        if (ar_expect.size() == 0) begin
-          fail("AR with no request");
+        int owner;
+        owner = -1;
+        for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+          if (ar_expect[c].size() != 0 && (ar_second < 0 || ar_second == c) &&
+              ar_expect[c][0].addr == araddr && ar_expect[c][0].len == arlen &&
+              (owner < 0 || ar_expect[c][0].accepted < ar_expect[owner][0].accepted))
+            owner = c;
+        end
+        if (owner < 0) begin
+          fail($sformatf("AR addr %h len %0d is no client's next piece", araddr, arlen));
         end else begin
-          p = ar_expect.pop_front();
-          if (p.addr != araddr || p.len != arlen)
-            fail($sformatf("AR addr %h len %0d, expected %h len %0d", araddr, arlen, p.addr, p.len
-                 ));
+          p = ar_expect[owner].pop_front();
+          ar_second = (ar_expect[owner].size() != 0 && !ar_expect[owner][0].first) ? owner : -1;
           if (tag_client.exists(arid)) fail($sformatf("ARID %0d reused while outstanding", arid));
           tag_client[arid] = p.client - NUM_WR_CLIENTS;
           tag_addr[arid]   = araddr;
@@ -632,12 +672,14 @@ module tb_mem_port;
         end
         if (wr_req_valid[c] && wr_req_ready[c]) begin
           accept_write(c);
+          offered[c] = 1'b0;
           wr_req_valid[c] <= 1'b0;
         end
       end
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           accept_read(c);
+          offered[NUM_WR_CLIENTS+c] = 1'b0;
           rd_req_valid[c] <= 1'b0;
         end
       end
@@ -694,7 +736,7 @@ module tb_mem_port;
     end
     busy_reads.delete();
     busy_writes.delete();
-    ar_expect.delete();
+    foreach (ar_expect[c]) ar_expect[c].delete();
     w_owner.delete();
     w_beats_left.delete();
     tag_client.delete();
@@ -704,6 +746,7 @@ module tb_mem_port;
     err_seen.delete();
     writes_out = 0;
     aw_new = 1'b1;
+    ar_second = -1;
     aw_gate_q = 1'b0;
   endtask
 
@@ -779,6 +822,7 @@ module tb_mem_port;
     failures = 0;
     cycle = 0;
     aw_new = 1'b1;
+    ar_second = -1;
     aw_gate_q = 1'b0;
     writes_out = 0;
     writes_peak = 0;
@@ -799,6 +843,7 @@ module tb_mem_port;
       count_bursts[c] = 0;
       count_active[c] = 0;
       pending[c] = 0;
+      offered[c] = 1'b0;
     end
     for (int c = 0; c < NUM_WR_CLIENTS; c++) wr_made[c] = 0;
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
