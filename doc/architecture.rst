@@ -112,6 +112,8 @@ Memory port
 
 All DRAM traffic goes through one AXI4 master. Write clients ask for a burst only when all its beats are buffered, so W never waits on a client inside a burst. The cube writer wins over the Doppler engine, which wins over the point-cloud writer, because ingress cannot be held back. Every outstanding read has its own ID from a pool of 32 tags, and a tag table routes each R beat by its ID to the client and destination offset, so reads may return in any order and interleave. Clients reserve their destination before they ask, so ``RREADY`` stays high. Every request is split at 4 KiB.
 
+Each client request first enters a one-entry register of its own client in the port. Arbitration, the 4 KiB split and the tag limit work from these registers, so a client's request never reaches an output of the port in the cycle it arrives and every request ready comes from a flop. A register is ready again in the cycle after the arbiter takes its request. Each direction grants at most one request every two cycles, so the registers cost no request rate, and a request reaches AR or AW one cycle later than a request granted straight from the client would. The ready is low in reset and in the first cycle after it.
+
 Back end
 --------
 
@@ -997,8 +999,8 @@ Read after handover
 A Doppler read of a slot must not start before every cube write of that slot has its B response. These proofs carry the chain:
 
 - The cube writer raises ``front_done_o`` for a slot only after every accepted burst of that slot has ``wr_done_i`` (cube writer, once task).
-- The memory port raises ``wr_done_o`` for a write client only after a B response with that client's ID that it has not yet reported (memory-port ``writes`` task, bounded at depth 37).
-- The memory port raises the ``n``-th ``wr_done_o`` of a write client only after its ID has had as many B responses as the pieces of the client's first ``n`` requests. B responses of one ID return in AW order, so the ``n``-th completion belongs to the ``n``-th request (memory-port ``order`` task, bounded at depth 14).
+- The memory port raises ``wr_done_o`` for a write client only after a B response with that client's ID that it has not yet reported (memory-port ``writes`` task, bounded at depth 39).
+- The memory port raises the ``n``-th ``wr_done_o`` of a write client only after its ID has had as many B responses as the pieces of the client's first ``n`` requests. B responses of one ID return in AW order, so the ``n``-th completion belongs to the ``n``-th request (memory-port ``order`` task, bounded at depth 16).
 - The frame sequencer moves a slot from FRONT to BACK only after ``front_done`` for it with no abort, and offers a frame to the Doppler engine only from BACK (frame-sequencer proof).
 - The Doppler engine reads the cube of a slot only while it holds the slot, from the frame handshake to the watermark of ``N`` (Doppler engine proof).
 
@@ -1007,15 +1009,15 @@ The memory-port links are bounded. The engine proof assumes that a slot is offer
 Memory port depth
 ~~~~~~~~~~~~~~~~~
 
-The memory-port proof is split by side. The read side never reads write-side state, and the write side depends on the read side only through the read error flag, which holds a failing B response back while a read error takes the error log. The ``tags`` task therefore keeps only the read environment and the read-tag properties, and is bounded at depth 20. The ``writes`` and ``order`` tasks keep only the write environment and take the read error flag as a free input, and are bounded at depths 37 and 14. The ``cover`` task keeps the whole environment.
+The memory-port proof is split by side. The read side never reads write-side state, and the write side depends on the read side only through the read error flag, which holds a failing B response back while a read error takes the error log. The ``tags`` task therefore keeps only the read environment and the read-tag properties, and is bounded at depth 22. The ``writes`` and ``order`` tasks keep only the write environment and take the read error flag as a free input, and are bounded at depths 39 and 16. The ``cover`` task keeps the whole environment.
 
-A granted read request stays in the split stage until its last piece is loaded on AR, and no request is granted meanwhile. A request that crosses 4 KiB puts two pieces on AR in three cycles, which is the fastest rate at which a client takes tags. The Doppler client therefore holds 16 tags at step 25 at the earliest and all 24 at step 37, which the ``tag_limit`` cover reaches (read environment only, 25 s). An environment that requests every cycle and holds every R response reaches the limit no sooner, so a bounded read-tag proof that sees the limit needs depth 38, whose last step is step 37.
+A granted read request stays in the split stage until its last piece is loaded on AR, and no request is granted meanwhile. A request that crosses 4 KiB puts two pieces on AR in three cycles, which is the fastest rate at which a client takes tags. The first request is taken in the second cycle after reset and waits a cycle in its client's register. The Doppler client therefore holds 16 tags at step 27 at the earliest and all 24 at step 39, which the ``tag_limit`` cover reaches (read environment only, 20 s). An environment that requests every cycle and holds every R response reaches the limit no sooner, so a bounded read-tag proof that sees the limit needs depth 40, whose last step is step 39.
 
-The ``tags`` task took 172 s of one core at depth 20 with ``smtbmc`` and bitwuzla, and its last steps took 20 to 45 s each and grew with depth, so ``make formal`` stops there. It now runs on ``abc bmc3``, in 68 s. The ``tags_deep`` task runs the same harness to depth 38 with ``abc bmc3`` outside CI (``make formal_deep``, 2,018 s of one core). Unbounded proofs were tried and did not close:
+The ``tags`` task took 172 s of one core at depth 20 with ``smtbmc`` and bitwuzla, and its last steps took 20 to 45 s each and grew with depth, so ``make formal`` stops there. It now runs on ``abc bmc3``, in 34 s at depth 22. The ``tags_deep`` task runs the same harness to depth 40 with ``abc bmc3`` outside CI (``make formal_deep``, 896 s wall and 836 s of one core). Unbounded proofs were tried and did not close:
 
 - ``abc pdr`` ran 1,500 s on the whole harness without a result. On the read side alone it proved 104 of the 118 assertions in its first 12 minutes and none in the next 8, and it was stopped with the rest open.
 - k-induction on the read side with the helper invariants did not finish its step before it was stopped (yices and boolector at k = 1 after 4 to 5 minutes, yices at k = 4 after 11 minutes).
 - For the write side we wrote invariants for the write slots (client and order-queue position of each busy slot, both ways), the per-client order queues, the B queue and the place of the picked request in its queue. k-induction did not finish its step before it was stopped (yices and bitwuzla, k = 1 and 2, after 2 to 10 minutes per run), with or without a count of the busy slots. These invariants are not in the harness.
 - The write-completion property counts B responses not yet reported in 6 bits. The count gains one for each request that crosses 4 KiB, because such a request has two B responses and one completion, so the property holds only for fewer than 64 such requests (about 190 cycles). An unbounded proof must restate it, for example from the order task's counts.
 
-The ``order`` task keeps only the order property. A cover reaches the completion of a picked request at step 6.
+The ``order`` task keeps only the order property. A cover reaches the completion of a picked request at step 8.
