@@ -1500,6 +1500,7 @@ module tb_top;
 `include "dv/top/tb_top_profile.svh"
 `include "dv/top/tb_top_reset.svh"
 `include "dv/top/tb_top_race.svh"
+`include "dv/top/tb_top_access.svh"
 `include "dv/top/tb_top_size.svh"
 `include "dv/top/tb_top_compress.svh"
 `include "dv/top/tb_top_ddm.svh"
@@ -1567,6 +1568,8 @@ module tb_top;
       "size_change_1024": run_size_change();
       "overflow_next_frame": run_overflow_next_frame();
       "enable_race": run_enable_race();
+      "table_lock_race": run_table_lock_race();
+      "size_write_race": run_size_write_race();
       "abort_both_reasons": run_abort_both_reasons();
       "size_gap": run_size_gap();
       "compress_alternate": run_compress_alternate();
