@@ -296,6 +296,58 @@
     end
   endtask
 
+  // INJECTION BITS PAST THE CODE WORD
+  // A bit number past the code word is a legal setting that flips nothing. Each frame is armed
+  // while the block is idle, the plane buffers (137-bit words) in frames 0 and 1, and the chirp
+  // buffer (137 bits) in frames 2 and 3, which then arm the tile buffers (72 bits) once the chirp
+  // buffer has taken its shot. Every frame must be bit-true with no ECC count.
+  task automatic ecc_expect_clean(string when);
+    logic [31:0] corrected;
+    logic [31:0] uncorrected;
+    logic [31:0] address;
+    logic [31:0] status;
+    for (int unsigned m = 0; m < ECC_MEMORIES; m++) begin
+      ecc_counts(m, corrected, uncorrected, address);
+      if (corrected != 0 || uncorrected != 0 || address[31]) begin
+        fail($sformatf("ECC memory %0d counts %0d corrected, %0d uncorrected, address %h %s", m,
+                       corrected, uncorrected, address, when));
+      end
+    end
+    reg_read(REG_ERR_STATUS, status);
+    if (status[ERR_ECC_DOUBLE] || status[ERR_ECC_CORRECTED]) begin
+      fail($sformatf("ERR_STATUS %h %s", status, when));
+    end
+  endtask
+
+  task automatic run_ecc_past_word();
+    int unsigned first_memory[4] = '{2, 2, 0, 0};
+    int unsigned first_bit[4] = '{137, 250, 137, 255};
+    int unsigned tile_bit[4] = '{0, 0, 72, 200};
+    logic [31:0] value;
+
+    reg_write(REG_ERR_STATUS, 32'hffff_ffff);
+    ecc_expect_clean("before any injection");
+    for (int f = 0; f < 4; f++) begin
+      wait_idle(2_000_000);
+      ecc_arm(first_memory[f], first_bit[f], -1);
+      reg_read(REG_ECC_INJECT, value);
+      $display("figure frame %0d: ECC_INJECT %h armed while idle", f, value);
+      fork
+        send_frame(f);
+        begin
+          ecc_wait_taken(first_memory[f], 2_000_000);
+          if (tile_bit[f] != 0) begin
+            ecc_arm(1, tile_bit[f], -1);
+            ecc_wait_taken(1, 200_000);
+          end
+        end
+      join
+      wait_frames(f + 1, 1_500_000);
+      ecc_expect_clean($sformatf("after frame %0d", f));
+    end
+    finish(4, 1);
+  endtask
+
   // ERROR TABLE
   // The frame-done handler stays off, so that irq_o shows ERROR alone. Frames are waited for
   // through FRAMES_DONE and the ring is handed back at once.
@@ -637,6 +689,7 @@
         finish(2, 1);
       end
       "ecc": run_ecc();
+      "ecc_inject_past_word": run_ecc_past_word();
       "error_table": run_error_table();
       "list_overflow": run_list_overflow();
       default: $fatal(1, "TEST FAILED unknown scenario %s", name);
