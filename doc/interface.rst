@@ -304,7 +304,7 @@ The block uses one AXI4 master with 256-bit data, 40-bit addresses and 5-bit IDs
 
 - Every burst is INCR (``AxBURST = 1``), full width (``AxSIZE = 5``), 1 to 16 beats, with ``AxCACHE = 4'b0011`` and ``AxPROT = 0``, and no burst crosses a 4 KiB boundary. The memory port splits a longer or crossing request into several bursts.
 - Writes use one fixed AWID per client: 0 cube writer, 1 Doppler engine, 2 point-cloud writer. ``WSTRB`` is all ones except for ring writes, which write whole 16-byte records and headers, and except for cube beats of an aborted frame (see profile and frame sequencing). The first W beat of a burst comes no earlier than the cycle after its ``AWVALID`` rises and never waits for ``AWREADY``, as AXI requires, so a slave that holds ``AWREADY`` until it sees W data does not deadlock. Up to 16 write bursts are outstanding, and at 16 the next AW is held. The Doppler engine and the point-cloud writer together hold at most 12 of them, counting both pieces of a request split at 4 KiB, so a slave that holds back their B responses can never keep cube writes waiting for a free place.
-- Requests are 32-byte aligned. Each direction accepts at most one client request every two cycles.
+- Requests are 32-byte aligned. The memory port takes each client request into a one-entry register of that client, where it waits at least one cycle, and each direction grants at most one request from these registers every two cycles.
 - Reads use ARIDs 0 to 31 as tags. A tag is taken per AXI burst when the request is granted and freed on the burst's last R beat. Every outstanding read burst has its own ARID, at most 24 for the Doppler engine and 8 for the angle engine. R beats may return in any order across IDs and may interleave beat by beat. ``RREADY`` is high out of reset, because every read's destination is reserved before it is issued.
 - The cube writer has priority over the Doppler engine, which has priority over the point-cloud writer. Reads of the two read clients are granted round robin.
 - A SLVERR or DECERR response is counted in ``AXI_ERR_COUNT`` (once per erroring R beat or B response), its client, direction and burst address are logged in ``AXI_ERR_INFO`` and ``AXI_ERR_ADDR``, and the frame is flagged ``axi_error``. ``AXI_ERR_INFO.CLIENT`` is the client number of the traffic table below, the same in both directions, and ``WRITE`` is 1 for a B response. When a read and a write error arrive in the same cycle the read error is logged first and ``BREADY`` may drop for a cycle. ``RREADY`` never drops out of reset. The data of an erroring read are used as returned.
@@ -1184,7 +1184,7 @@ Registers are 32 bits at word-aligned byte addresses. An access to an unmapped a
      - ``MEM_ACTIVE[c]``
      - RO
      - 0
-     - active cycles of client ``c`` (request waiting or granted beats not yet moved) at the last snapshot, ``c < NUM_WR_CLIENTS + NUM_RD_CLIENTS``
+     - active cycles of client ``c`` (request offered or accepted beats not yet moved) at the last snapshot, ``c < NUM_WR_CLIENTS + NUM_RD_CLIENTS``
    * - 0x300 + 4 * x
      - ``ADC_SAT[x]``
      - RO
@@ -1355,7 +1355,7 @@ The memory port counts the beats, bursts and active cycles of each client in fre
 
 - A write with ``MEM_STAT_CTRL.SNAPSHOT`` set copies the counts of every client since the last clear into ``MEM_BEATS``, ``MEM_BURSTS`` and ``MEM_ACTIVE``, all in the access cycle of the write. The registers then hold their values until the next snapshot.
 - A write with ``MEM_STAT_CTRL.CLEAR`` set zeroes the counts. With both bits set, the snapshot is taken before the clear.
-- A beat counts at its W or R handshake and a burst at its AW or AR handshake, so a request split at 4 KiB counts each of its AXI bursts once. ``MEM_ACTIVE`` counts the cycles in which the client has a request waiting at the port or granted beats not yet moved. A write beat has moved at its W handshake, and a read beat two cycles after its R handshake, when it reaches the client.
+- A beat counts at its W or R handshake and a burst at its AW or AR handshake, so a request split at 4 KiB counts each of its AXI bursts once. ``MEM_ACTIVE`` counts the cycles in which the client offers a request to the port or has beats of an accepted request not yet moved. A write beat has moved at its W handshake, and a read beat two cycles after its R handshake, when it reaches the client.
 - Read beats reach the counts four cycles after their handshake, and every other event two cycles after it. A snapshot or clear therefore covers the write beats, the bursts and the active cycles up to two cycles before its access cycle and the read beats up to four cycles before it. Later events count towards the next one, so no event is lost or counted twice across snapshots and clears.
 - Reset zeroes the counts, and the registers read 0 until the first snapshot.
 

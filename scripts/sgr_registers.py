@@ -159,7 +159,7 @@ REGISTERS = [
     Reg("MEM_BURSTS", 0x204, "RO", count="NUM_WR_CLIENTS + NUM_RD_CLIENTS", index="c", stride=16,
         doc="bursts of client ``c`` at the last snapshot"),
     Reg("MEM_ACTIVE", 0x208, "RO", count="NUM_WR_CLIENTS + NUM_RD_CLIENTS", index="c", stride=16,
-        doc="active cycles of client ``c`` (request waiting or granted beats not yet moved) "
+        doc="active cycles of client ``c`` (request offered or accepted beats not yet moved) "
             "at the last snapshot"),
     Reg("ADC_SAT", 0x300, "RO", count="NUM_RX", index="x", width=16,
         doc="saturated samples of receive channel ``x`` in the last received frame"),
