@@ -32,9 +32,9 @@ Verification gaps
 -----------------
 
 - Cube compression runs end to end bit-true in ``make test`` and has its release figures (README). It came with release 1.1. Its coverage (``make coverage_compress``) ran on the RTL before the cube writer was split and before the Doppler fill took compressed planes in pairs, and the Doppler whole-engine floorplan before the fill pairing as well. The compressed full-profile figures in the README come from a run with the fill pairing and before the split. The one-bin dynamic range at the full profile (51 dB) comes from the reference model run on the target's range row and its two neighbours only, which gives the same detections while only the Doppler CFAR test is on, as in that profile. The shortcut was checked against the whole chain at ``N = 128`` and not at ``N = 512``, where the whole chain needs about 4 GB a frame. The RTL is checked at one point of the sweep, 42 dB at ``N = 128`` (``one_bin_compress``).
-- The memory-port read-tag proof is bounded. In ``make formal`` it runs to depth 20 with ``abc bmc3`` in 68 s (172 s with ``smtbmc`` and bitwuzla before), and the Doppler client needs 37 steps to hold all 24 of its tags. The port takes at most two tags in three cycles (a request that crosses 4 KiB), so no environment reaches the limit sooner, and the ``tag_limit`` cover reaches it at step 37. ``make formal_deep`` runs the same harness and assertions outside CI to depth 38, which checks steps 0 to 37, and passed in 2,018 s wall and 1,946 CPU s on one core. Its last steps took 2.5 to 3.5 minutes each. It uses ``abc bmc3``, which was faster at depth 20 than ``smtbmc`` with bitwuzla, yices or boolector. States after step 37, such as a client that stays at its limit while its responses return, are not checked. Write completions are bounded at depth 37 and their order per client at depth 14, both on the write side alone. Unbounded proofs did not close. ``abc pdr`` on the read side alone proved 104 of its 118 assertions in 12 minutes and no more in the next 8. k-induction did not finish its step in runs of 2 to 11 minutes, on the read side with its helper invariants (yices at k = 1 and 4, boolector at k = 1) and on the write side with invariants written for the write slots, order queues, B queue and the picked request (yices and bitwuzla, k = 1 and 2). Those write-side invariants are not in the harness. The completion property counts unreported B responses in 6 bits, and the count gains one for each request that crosses 4 KiB, so it holds only for fewer than 64 such requests (about 190 cycles) and must be restated for an unbounded proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
+- The memory-port read-tag proof is bounded. In ``make formal`` it runs to depth 22 with ``abc bmc3`` in 34 s, and the Doppler client needs 39 steps to hold all 24 of its tags, two more than before the client request registers, which take no request in the first cycle after reset and hold each request one cycle. The port takes at most two tags in three cycles (a request that crosses 4 KiB), so no environment reaches the limit sooner, and the ``tag_limit`` cover reaches it at step 39. ``make formal_deep`` runs the same harness and assertions outside CI to depth 40, which checks steps 0 to 39, and passed in 896 s wall and 836 CPU s on one core. It uses ``abc bmc3``, which was faster at depth 20 than ``smtbmc`` with bitwuzla, yices or boolector. States after step 39, such as a client that stays at its limit while its responses return, are not checked. Write completions are bounded at depth 39 and their order per client at depth 16, both on the write side alone. Unbounded proofs did not close. ``abc pdr`` on the read side alone proved 104 of its 118 assertions in 12 minutes and no more in the next 8. k-induction did not finish its step in runs of 2 to 11 minutes, on the read side with its helper invariants (yices at k = 1 and 4, boolector at k = 1) and on the write side with invariants written for the write slots, order queues, B queue and the picked request (yices and bitwuzla, k = 1 and 2). Those write-side invariants are not in the harness. The completion property counts unreported B responses in 6 bits, and the count gains one for each request that crosses 4 KiB, so it holds only for fewer than 64 such requests (about 190 cycles) and must be restated for an unbounded proof. The detection-list proof runs at ``LIST_DEPTH = 16``, and took 594 s of its 1,200 s limit on a loaded machine. The formal harnesses read a few unit internals by hierarchical name.
 - The cube writer proofs cut away the tile buffer, replace the input skid register by wires and tie ``abort_i`` low, so the data in each beat, the input register, aborted frames and tile ECC are not proved. The Doppler engine proof runs at ``NUM_RX = 4``, ``L = 32`` and ``N`` of 128 or 256, and cuts away the compute lanes, power unit, plane buffers and writer, so it sees write-back where a plane buffer is handed to the writer. The writer's burst addresses are checked only by the bound checker in the Doppler unit tests.
-- The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 37 for completions per B response, 14 for their order per client).
+- The read-after-handover chain is proved link by link, but its memory-port links are bounded (depth 39 for completions per B response, 16 for their order per client).
 - The macro simulation models used by the wrapper tests assume that a read and a write of the same address return the old word. The real macros' behaviour there is not modelled.
 - The ECC counters' saturation at ``2^32 - 1`` is tested in the control unit test only. The top-level figure of one corrected read per injected plane buffer word follows from the rules of the ECC section, which state the chirp and tile buffer figures outright.
 - For a chirp-buffer overflow abort the model passes every chirp the ports delivered, because it does not know when the overflow came, unless the test names the chirp start that overflowed (``size_change_1024``, ``overflow_next_frame``). The checker then passes the chirps closed on every port before it. No test combines an overflow abort with repair on.

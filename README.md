@@ -49,7 +49,7 @@ The test command is `make ci`, which runs lint, test, elab, formal and the mutan
 | `make elab` | Yosys (read_slang) on the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test but those of `make regress`, ending in a `N passed, N failed` line (`TESTS=` picks a subset) |
 | `make formal` | SymbiYosys proofs of the detection list, the frame sequencer, the memory port's read tags (with a cover of the Doppler client at its tag limit), write completions and their order per client, the cube writer's bursts and frame completion, the Doppler plane fill, and the Doppler engine's cube reads and plane hand-over to write-back, with the eqy proofs of the equivalent mutant rows (`make ci` runs it beside `make elab`) |
-| `make formal_deep` | the memory port's read-tag assertions of `make formal` checked to depth 38 with abc bmc3, through the step where the Doppler client first holds its 24 tags (outside CI, about 35 minutes of one core) |
+| `make formal_deep` | the memory port's read-tag assertions of `make formal` checked to depth 40 with abc bmc3, through the step where the Doppler client first holds its 24 tags (outside CI, about 35 minutes of one core) |
 | `make mutants` | planted one-line faults (deliberate test bugs) against their catching tests, each simulation stopping at its first error (`make ci` runs the rows of the units in `dv/mutants/ci_units.txt`, which are all of them) |
 | `make coverage` | Verilator line, branch and cover-point coverage per unit, written under `build/coverage` from every test of `make test` and `make regress` (outside CI; `TESTS=` picks a subset). Assertion macro lines, the entries of generated ROM tables and the RAM wrappers' macro-choice functions are excluded, with the reasons in `scripts/coverage.py` |
 | `make coverage_compress` | `make coverage` on the tests of `dv/coverage_compress.txt`, which reach the compressed paths, holding only the changed units and the compression cover points to the target (`COVER_UNITS=` and `COVER_POINTS=` do the same for any subset) |
@@ -94,11 +94,11 @@ Only figures that a make target measured are listed.
 | 64 x 16 angle transform energy against its grid under the scaling schedule | within rounding | 146 transforms in four tests, worst 0.097 of the rounding bound, 10 clipped ones skipped | `make test` (dv/unit/angle/angle_random.f, angle_rx4.f, angle_rx8.f, angle_stall.f) |
 | Doppler engine, NUM_RX = 4, L = 32, N = 128 and 256: each cube burst read once and each plane handed to write-back once per frame, only while the slot is held, and at most one slot's watermark waiting to be published | proved | unbounded (k-induction, k = 1), with `compress` free per slot, 165 s on a quiet core | `make formal` |
 | memory-port write completions in each client's request order | proved | bounded at depth 14, 87 s | `make formal` |
-| memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 38 (steps 0 to 37), 2,018 s wall and 1,946 CPU s on one core, and the cover first holds 24 tags at step 37. `make formal` runs the same assertions to depth 20, also with abc bmc3, in 68 s | `make formal_deep`, `make formal` |
+| memory-port read tags, the Doppler client holding up to its 24 | proved unbounded, or bounded at a depth where a cover holds all 24 | met: bounded at depth 40 (steps 0 to 39), 896 s wall and 836 CPU s on one core, and the cover first holds 24 tags at step 39, on the RTL with the memory port's client request registers. `make formal` runs the same assertions to depth 22, also with abc bmc3, in 34 s | `make formal_deep`, `make formal` |
 | synthesized netlist in one top-level test | bit-true against the reference model | whole block not run (it does not fit the machine); `e2e_small` bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as gates inside the RTL block, and each of these netlists equal to its RTL on every valid output in every cycle (`make gates_pair`, the angle engine on a synthesis of 174,268 cells from the release RTL); the Doppler engine's five parts (fill, writer, plane buffers, power and compute, 278,058 cells) each equal to their RTL beside it in `e2e_small`; the whole Doppler engine (344,030 cells) not run as gates. On the release 1.2 RTL the angle engine (254,372 cells) and the Doppler fill, power, writer and plane-buffer parts each equal to their RTL beside it in `ddm_alternate`; and the compute part (288,085 cells) equal to its RTL on every output, its second write port compared while it writes | `make gates SGR_TOP=<unit> GATES_TEST=dv/top/e2e_small.f`, `make gates_pair` (`GATES_TEST=dv/top/ddm_alternate.f` for release 1.2) |
 | synthesized netlist from X in Icarus, whole block, default build | every control output known through and after reset | known on all 421 cycles (16 in reset), `ID`, `STATUS` and `IRQ_STATUS` at their reset values; 906,140 cells, 6 min 28 s, 9.8 GB, on the netlist of the RTL before the region-check change | `make gates_reset GATES_NETLIST=<whole-block 1_2_yosys.v>` |
-| last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.48 ms worst | `make test` (dv/top/chirp_timing.f) |
-| useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.5% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
+| last record after the last chirp, 384-chirp frames at full chirp timing, three frames | within 15 ms | 2.47 ms worst | `make test` (dv/top/chirp_timing.f) |
+| useful beats, 384-chirp frames | 80% plane reads, 70% cube writes | 83.4% and 89.8% worst | `make test` (dv/top/chirp_timing.f) |
 | last record after the last chirp, full profile, three frames | within 15 ms | 8.81 ms worst raw, 8.84 ms compressed, on the release 1.2 RTL as on 1.1 | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
 | useful beats, full profile | 80% plane reads, 70% cube writes | 88.2% and 89.8% worst raw, 88.3% and 89.9% compressed, on the release 1.2 RTL (88.3% raw plane reads on 1.1) | `make release` (dv/top/release/full_profile.f, full_profile_compress.f) |
 | worst-case frame, 4,096 detections in the far half of range | within 15 ms | 10.48 ms, 86.2% plane reads and 90.0% cube writes useful, on the release 1.2 RTL (86.1% on 1.1) | `make release` (dv/top/release/far_half_4096.f) |
