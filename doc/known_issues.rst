@@ -59,7 +59,7 @@ Verification gaps
 - The range FFT stall test reads the shared delay line's step phase by hierarchical name, so renaming those instances breaks the testbench.
 - The angle energy check skips transforms that the reference model marks as clipped, so ``angle_saturate``, where all 32 clip, has no energy check.
 - The whole-block netlist has not passed a top-level test. ``make gates`` on it does not fit the machine: scaled from 97,000 cells, verilation needs about 25 GB and ``e2e_small`` would run about nine hours at about 50 cycles per second. A reduced build would keep most of the cells, because the range, Doppler and angle datapaths are sized by samples per cycle rather than by channel count or range size (an estimate, no reduced build was synthesized). ``e2e_small`` passes bit-true with each of the detection list, memory port, control unit, cube writer, point-cloud writer, ingress, repair unit (62,754 cells), CFAR (64,726 cells), range FFT (141,581 cells) and angle engine (174,288 cells) as a netlist inside the RTL of the rest of the block, and each of these netlists matches its RTL on every valid output in every cycle when run beside it (the angle engine's on a later synthesis of 174,268 cells from the release RTL). The Doppler engine has not run as one netlist (344,030 cells). Its five parts (343,543 cells and all 90 macros) each match their RTL on every valid output in every cycle beside it in ``e2e_small``, so about 740 cells of the engine's own control logic have not run as gates. ``make gates`` cannot run four of the parts inside the RTL block, because the engine sets their parameters and the netlists have none. The compute part's model build needs about 9 GB free for the whole build, and two builds beside two layout runs were killed by the kernel. The nine-hour figure was measured with the platform's sequential cell models, which simulate several times slower than the copy the Verilator runs now use, and has not been measured again. ``make gates_reset`` on the whole-block netlist needs about 10 GB while Icarus compiles it.
-- The specification gives one wait state after reset for an APB transfer whose setup cycle fell in reset, but says nothing of a transfer already in its access phase when the reset came. ``e2e_reset_traffic`` measures two wait states for a table read in that case and only bounds the count at two.
+- ``e2e_reset_traffic`` checks the wait states of an APB transfer held through a reset only against a bound of two, where the specification now gives one for every access but a read in 0x4000 to 0x7FFF and two for such a read.
 - ``e2e_reset_traffic`` reaches its point-cloud reset only because the writer issues its next burst before the previous burst's B response returns, which the memory model helps by holding ring B responses for 24,000 cycles. A writer that waited for each B response would still meet the specification, and the test would then fail as not reached.
 - The traffic table does not say how the point-cloud writer groups records into beats. The traffic check of ``check_e2e.py`` counts the records packed two to a beat in ring order and the header written last in its own one or two beats, so a beat that the header shares with a record moves twice. ``chirp_timing``, ``chirp_timing_compress`` and both ``slot_wait`` tests match that count exactly, with headers at both beat alignments. A writer that grouped records differently would still meet the specification and fail the check. An aborted frame has no predicted count, so the check fails on a run that has one.
 - The lint waiver for ``SYNCASYNCNET`` is global, because every ``disable iff`` in the assertion macros triggers it.
@@ -81,7 +81,7 @@ Weaknesses found by review or reading
 - The point-cloud writer takes one record every three cycles, against the plan's two, because its free-space count is pipelined.
 - The memory port uses the synchronized reset as data in its read and write eligibility and in ``RREADY``, so its grant paths go through gates that the reset tree also drives. Before placement that tree is unbuffered, which is why ``make synth`` leaves the reset synchronizer out of timing, and the paths are timed only after placement buffers the tree.
 - The control unit checks the regions of a frame two cycles after its frame-start beat, from bases and ends registered together in the beat's cycle, so a region write after the beat reaches no frame it could change. ``ctrl_region_race`` makes a region write from two cycles before to two cycles after the beat of a refused frame and checks its refusal reasons. No APB sequence can write a region around the beat of a granted frame, and an assertion watches for it.
-- ``ctrl_region_race`` writes a region register that leaves the regions valid before and after the write. A write at the beat that makes them invalid, which must leave the frame refused for ``disabled`` alone, is not tested.
+- ``ctrl_region_race`` writes a region register that leaves the regions valid before and after the write. A ``CUBE_SIZE`` write at the beat of a refused frame that makes the regions invalid, or valid again, is made by ``ctrl_size_race`` and the top-level ``size_write_race``. No other region register is written that way.
 - ``scripts/run_test.sh`` counts in a model's stamp the include files that lie beside the RTL, beside the top-level testbench and beside each file named in a test's list. An include file elsewhere, reached only through an include path, does not make the model build again.
 - Verilator gate-level runs take a copy of the ASAP7 sequential cells whose flops update with nonblocking writes, because Verilator writes the state of the platform's UDPs with blocking writes and RTL beside a netlist could read a flop's new value in the edge that sets it. The copy keeps RTL and netlist flops free of races only while the netlist's clock reaches its flops through combinational cells, with no clock gate or divider, which holds for every netlist of ``make synth`` so far. It also does not model the release of reset while set is held on the asynchronous flop cell, a case that synthesis does not produce because it ties one of the two. ``make gates_reset`` still uses the platform's models, because it checks their handling of X, so a macro model inside a netlist could still see a flop's new value there.
 - ``make gates_pair`` compares read data and other outputs without a reset only while they are valid, as listed in ``dv/gates/pair_qualifiers.txt``, so a difference in those bits outside their valid cycles is not reported.
@@ -92,3 +92,10 @@ Weaknesses found by review or reading
 - A DDM band of 16 cannot be written in the 4-bit ``tx_band`` field, so the rule that every band lies below ``M`` is tested at ``M`` = 4 and 8 only.
 - The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``). Errors in second-port writes are injected only in the plane-buffer unit testbench, and no DDM test of the Doppler engine or of the block injects into the plane buffers.
 - The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. They are timed only by the pre-placement estimates of ``make floorplan``, which all meet 360 MHz (README). The band powers grew the angle engine from 179,158 to 254,372 cells.
+- Ingress flags that come after a port has completed its frame (an excess chirp, a stray beat) carry only the slot number. Found by reading and not tested: a port that stays done for frame F while the other ports move on and never sees a frame start would put its late flags onto whichever frame is granted F's slot next.
+- The unit port split times one net through logic in ``sgr_top``: the list-overflow signal into control is an AND of handshake signals of the detection list and the angle engine. It is counted as a logic output (0.5 T), so the AND gate's own delay lies outside both units' budgets.
+- Control's ``PSLVERR`` depends on two unit inputs from logic outputs of other units, the early frame request ``frame_start_next`` through the table lock and the memory port's ``idle_o`` through the region-write check. Each path from unit input to block port has 0.2 T of budget, less the clock tree's latency at the reference pin. In ``make floorplan UNITS=sgr_ctrl`` the worst of them, from ``mem_idle_i``, is also the unit's worst path at +286.3 ps.
+- The point-cloud writer takes records through an input register, so each record is accepted one cycle later than before. Its rate of one record every three cycles is unchanged.
+- The memory port takes every client request into a one-entry register, so AR and AW leave one cycle later than before. ``chirp_timing`` went from 83.5% to 83.4% plane-read and from 89.9% to 89.8% cube-write useful beats at worst.
+- The top-level testbench accepts cube W beats with ``WSTRB`` zero at any time, because it cannot tell from the ports alone which burst belongs to an aborted frame. A live frame's beat with zero strobes still fails the checker, which rebuilds every frame's cube from the beats that reached memory.
+- The cube writer proofs tie its grant and abort inputs low, so the live-frame check of aborted slots is covered only by the unit tests ``cube_writer_abort_reuse`` (raw and compressed, default and ``rx4``) and the top-level ``abort_inflight_ddm`` and ``abort_inflight_ddm_rx4``.
