@@ -16,10 +16,11 @@ Targets missed or not measured
 
 - Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose ``make floorplan`` on the RTL with compression gives +760.0 ps at 23,930 cells.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- Four units are laid out to the end of routing with no router DRC violation and no negative slack: the detection list, the point-cloud writer, the memory port and control (README). The cube writer misses:
+- The SDC now splits every net between two units into a sender's and a receiver's maximum delay that add up to the period, and holds each unit output to the receiver's minimum input delay of 0.05 T. Under that SDC only the detection list is laid out to the end of routing, and it meets timing (README, commit 4428c9f for RTL and SDC). Its first run without a hold margin missed BC hold by 15.3 ps on 43 outputs, so the layout config now makes hold repair aim 30 ps past zero. The other routed figures in the README come from earlier RTL and from an SDC whose budgets did not compose, so they do not show the units meeting timing inside the block:
 
-  - Control is routed on the release 1.2 RTL with the SDC that times the inputs a unit takes from flops of other units from one of the unit's own register clock pins (``-reference_pin``), so their minimum delay includes the clock tree's latency. Hold repair after clock-tree synthesis put in 416 buffers, and the routed unit meets setup and hold at both corners (README). The reference pin also moves the maximum input delay by that latency, because OpenSTA keeps one reference per port. The control run took 12.4 GB at its peak. The SDC now also times a unit's outputs into other units' flops, and its ``rst_ni``, from the same clock pin, because inside the block they are captured by flops on the same tree and come from the reset synchronizer's flop. No layout has run with that SDC. Control was laid out with the reference pin on its inputs only, and the detection list, point-cloud writer and memory port with block-level delays on every port and on earlier RTL. None of the four has been run again.
-  - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Both changes that these runs called for are now made and have not been laid out. The SDC times the outputs a unit drives into other units' flops, and its ``rst_ni``, from the unit's own clock pins as it times its inputs, and the tile address logic has a bank stage beside each bank behind registered range-bin and abort inputs. ``make floorplan UNITS=sgr_cube_writer`` on that RTL gives +775.6 ps at 59,711 cells and 92 macros, with its worst path from ``wr_data_pop_i``, which still reaches the tile read enable through the queue credit in the same cycle. The layout is to run alone at the start of a session. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The bank stages and per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands up to two cycles later, in a tile that reset has emptied, and a write to an unknown address can land in each of the first two clock edges after power-up.
+  - Control (RTL of 622f7d5, SDC and hold margin of 4428c9f): clock-tree hold repair put in 2,104 buffers (416 in the run before the output minimum delay), and detailed routing was still at 87 violations after 12 iterations and 95 minutes when it was stopped for the session's time. It gave no timing figure. Whether the output hold requirement or the hold margin causes the congestion has not been found. The routed figures in the README are from the release 1.2 RTL with 0.3 T on every port.
+  - The memory port (RTL and SDC of a700ebd) and the point-cloud writer (RTL and SDC of 52ab22a, whose table still timed the memory port's ready inputs at 0.5 T where the final table gives 0.2 T) were stopped in detailed routing for the session's time, at 5,791 and 9,214 violations. The memory port's run had waited 34 minutes before detailed routing, because two detailed routes beside control's did not fit in memory. Their routed figures in the README are from release 1.0 RTL with block-level delays on every port.
+  - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (from commit f59c18d) and the SDC that gave every unit port 0.3 T and timed the inputs from a register clock pin (from commit 7e5e8dc; the runs' own commit was not recorded), with 55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Both changes that these runs called for are now made and have not been laid out. The SDC times the outputs a unit drives into other units' flops, and its ``rst_ni``, from the unit's own clock pins as it times its inputs, and the tile address logic has a bank stage beside each bank behind registered range-bin and abort inputs. ``make floorplan UNITS=sgr_cube_writer`` on the final RTL under the unit port split gives +214.6 ps at 58,023 cells and 92 macros, with its worst path from ``wr_data_pop_i``, which still reaches the tile read enable through the queue credit in the same cycle. The layout is to run alone at the start of a session. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The bank stages and per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands up to two cycles later, in a tile that reset has emptied, and a write to an unknown address can land in each of the first two clock edges after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
 - CI on two cores meets its 90-minute limit but not the 60 minutes aimed at. ``.ci/run`` under ``taskset -c 0,1`` on an otherwise idle machine, from a clean clone with an empty HOME and a cold compiler cache, took 85 min 29 s and 10,210 CPU s and passed: lint 35 s, test 3,752 s (244 passed, 7,483 CPU s), elab 88 s beside formal 546 s, and mutants 794 s (101 killed, 10 proved, 2 waived). The release 1.2 tree had taken 102 min 20 s on a loaded machine. Since then the eqy proofs of the equivalent mutant rows prove whole nets in one partition instead of one bit each (the eight took 388 CPU s against 1,429 s), the test runner starts the four longest runs first and builds the list64 model beside the default one, the proofs start in the order of their measured times, and the cube writer testbench's watchdog is 1.5 million cycles instead of 3 million, which shortens its hanging mutant rows. No check left CI and no test moved to ``make regress``. The test step is now most of the time. The four full-timing runs and ``size_change_gap`` take about 1,700 CPU s, and about 1,200 of the 1,750 CPU s of unit tests go to model builds (five builds of the control testbench, ingress builds at about 230 s for 34 s of simulation). Reaching 60 minutes needs shorter top-level runs or fewer unit model builds, and each full-timing run's three frames define its README figures.
