@@ -55,10 +55,9 @@ export SKIP_REPORT_METRICS = 1
 endif
 
 # HOLD REPAIR
-# Hold is repaired on global-route parasitics. A unit output must not change
-# earlier than its receiver's minimum input delay, and the detection list's
-# detailed route left its outputs 15 ps short of that at the fast corner, so
-# repair aims 30 ps past zero.
+# Hold is repaired on global-route parasitics, and the detection list's
+# detailed route took up to 15 ps of hold slack from its outputs at the fast
+# corner, so repair aims 30 ps past zero.
 export HOLD_SLACK_MARGIN ?= 30
 
 # CLOCK TREE

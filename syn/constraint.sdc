@@ -32,12 +32,26 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 # sender. A module outside that table, such as a Doppler part laid out alone,
 # takes 0.5 T on every unit port.
 #
-# A unit output must not change earlier than 0.05 T after the clock, which is
-# the minimum input delay its receiver's hold checks assume.
+# Two flags are ORs of their sender's own flops, with no input in their cone,
+# and control takes them through its refusal logic to PSLVERR in the same
+# cycle. They are given 0.3 T in the sender and 0.7 T in control, because
+# 0.5 T, the clock latency and the 0.3 T output delay of PSLVERR would leave
+# that logic no time.
+#
+# The minimum delays of a net between units meet at the clock edge. A unit
+# output must not change before the edge at its reference pin, and the
+# receiver's hold checks take its inputs to change from that edge on. The
+# sender's clock-to-output time then covers its side, whereas a later split
+# would cost every unit output hold buffers.
 set unit_max [expr {0.50 * $clk_period}]
 set registered_out_max [expr {0.80 * $clk_period}]
 set registered_in_max [expr {0.20 * $clk_period}]
-set unit_out_min [expr {-0.05 * $clk_period}]
+set flag_out_max [expr {0.70 * $clk_period}]
+set flag_in_max [expr {0.30 * $clk_period}]
+set unit_in_min 0.0
+set unit_out_min 0.0
+array set flag_outputs {sgr_ingress busy_o sgr_mem_port idle_o}
+array set flag_inputs {sgr_ctrl {ingress_busy_i mem_idle_i}}
 
 set unit_inputs {}
 set unit_outputs {}
@@ -70,11 +84,11 @@ if { [llength $data_outputs] > 0 } {
   set_output_delay -min $out_min -clock clk $data_outputs
 }
 
-# Registered ports are set after the rest, and their maximum delay replaces
-# the 0.5 T given to every unit port.
+# Registered ports and the two flags are set after the rest, and their maximum
+# delay replaces the 0.5 T given to every unit port.
 if { [llength $unit_inputs] > 0 } {
   set_input_delay -max $unit_max -clock clk -reference_pin $reference_clock_pin $unit_inputs
-  set_input_delay -min $in_min -clock clk -reference_pin $reference_clock_pin $unit_inputs
+  set_input_delay -min $unit_in_min -clock clk -reference_pin $reference_clock_pin $unit_inputs
 }
 if { [llength $unit_outputs] > 0 } {
   set_output_delay -max $unit_max -clock clk -reference_pin $reference_clock_pin $unit_outputs
@@ -87,6 +101,14 @@ if { [llength $registered_inputs_here] > 0 } {
 if { [llength $registered_outputs_here] > 0 } {
   set_output_delay -max $registered_out_max -clock clk -reference_pin $reference_clock_pin \
     $registered_outputs_here
+}
+if { [info exists flag_outputs($::env(DESIGN_NAME))] && $reference_clock_pin ne "" } {
+  set_output_delay -max $flag_out_max -clock clk -reference_pin $reference_clock_pin \
+    [get_ports $flag_outputs($::env(DESIGN_NAME))]
+}
+if { [info exists flag_inputs($::env(DESIGN_NAME))] && $reference_clock_pin ne "" } {
+  set_input_delay -max $flag_in_max -clock clk -reference_pin $reference_clock_pin \
+    [get_ports $flag_inputs($::env(DESIGN_NAME))]
 }
 
 # RESET
