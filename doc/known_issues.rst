@@ -99,4 +99,4 @@ Weaknesses found by review or reading
 - The point-cloud writer takes records through an input register, so each record is accepted one cycle later than before. Its rate of one record every three cycles is unchanged.
 - The memory port takes every client request into a one-entry register, so AR and AW leave one cycle later than before. ``chirp_timing`` went from 83.5% to 83.4% plane-read and from 89.9% to 89.8% cube-write useful beats at worst.
 - The top-level testbench accepts cube W beats with ``WSTRB`` zero at any time, because it cannot tell from the ports alone which burst belongs to an aborted frame. A live frame's beat with zero strobes still fails the checker, which rebuilds every frame's cube from the beats that reached memory.
-- The cube writer proofs tie its grant and abort inputs low, so the live-frame check of aborted slots is covered only by the unit tests ``cube_writer_abort_reuse`` (raw and compressed, default and ``rx4``) and the top-level ``abort_inflight_ddm`` and ``abort_inflight_ddm_rx4``.
+- The cube writer proofs tie its grant and abort inputs low, so the live-frame check of aborted slots is covered only by the unit tests ``cube_writer_abort_reuse`` (raw and compressed, default and ``rx4``) and the top-level ``abort_inflight_ddm`` and ``abort_inflight_ddm_rx4``, with their ``rx8``, compressed and TDM variants in ``make regress``.

@@ -1,10 +1,11 @@
   // ABORTED FRAMES IN FLIGHT
-  // Frame 0 gets the first chirps of a DDM frame and frame 1 a single chirp. Each is aborted by
+  // Frame 0 gets the first chirps of a frame and frame 1 a single chirp. Each is aborted by
   // the next frame start a few cycles after its last chirp has closed on every port. Frame 2's
   // frame start also meets the chirp-buffer half of frame 0's last chirp while that chirp is still
   // being read, so frame 2 is aborted by overflow in the cycle of its grant. Frame 0's last chirp
   // is the second chirp of its second tile and reaches the cube writer after all three aborts.
-  // Frames 3 and 4 follow once every read has ended and must hold their own samples only.
+  // Frames 3 and 4 follow once every read has ended and must hold their own samples only. The
+  // frames are DDM unless +tdm keeps the TDM profile, and +compress and +l_log2 apply to either.
   localparam int unsigned FLIGHT_DELAY = 10;  // last chirp closed on every port to the frame start
   localparam int unsigned FLIGHT_SETTLE = 40;  // frame 0's abort to the ERR_STATUS read
   localparam int unsigned FLIGHT_PIPELINE = 16;  // close to read and read end to release
@@ -97,7 +98,12 @@
     int unsigned bands[NUM_TX];
     int unsigned range_log2;
     int unsigned read_time;
-    int unsigned first_chirps = 64 / NUM_RX + 2;
+    bit tdm = $test$plusargs("tdm");
+    bit compress = committed[0][PROFILE_COMPRESS_BIT];
+    int unsigned loops_log2 = committed[0][7:4];
+    int unsigned tile_chirps = (compress ? 128 : 64) / NUM_RX;
+    int unsigned frame_chirps = (tdm ? NUM_TX : 1) << loops_log2;
+    int unsigned first_chirps = tile_chirps + 2;
     int unsigned delay[2] = '{FLIGHT_DELAY, FLIGHT_DELAY};
     logic [31:0] reasons = '0;
     longint unsigned reasons_read = 0;
@@ -106,14 +112,17 @@
     void'($value$plusargs("delay_frame1=%d", delay[0]));
     void'($value$plusargs("delay_frame2=%d", delay[1]));
 
-    // N = 128, L = 32, M = 4, transmitters 0 to 2 on bands 0 to 2
-    foreach (bands[k]) bands[k] = (k < 3) ? k : 0;
-    stage_ddm(7, 5, 2, NUM_TX'(3'b111), band_list(bands));
-    program_profile();
+    // N = 128, M = 4, transmitters 0 to 2 on bands 0 to 2, unless +tdm keeps the TDM profile
+    if (!tdm) begin
+      foreach (bands[k]) bands[k] = (k < 3) ? k : 0;
+      stage_ddm(7, loops_log2, 2, NUM_TX'(3'b111), band_list(bands));
+      staged[0][PROFILE_COMPRESS_BIT] = compress;
+      program_profile();
+    end
     range_log2 = committed[0][3:0];
     read_time = (NUM_RX << range_log2) / 2;
-    if (first_chirps < 2 || first_chirps >= (1 << committed[0][7:4])) begin
-      $fatal(1, "TEST FAILED frame 0 needs 2 to L - 1 chirps, not %0d", first_chirps);
+    if (first_chirps < 2 || first_chirps >= frame_chirps) begin
+      $fatal(1, "TEST FAILED frame 0 needs 2 to %0d chirps, not %0d", frame_chirps - 1, first_chirps);
     end
     set_timing(beat_interval, read_time + 64);
 
@@ -151,11 +160,12 @@
     finish(2, 1, 3);
     flight_monitor = 1'b0;
     check_abort_bits(32'h1 << ERR_ABORT_EARLY_START | 32'h1 << ERR_ABORT_OVERFLOW);
-    check_inflight(first_chirps, read_time, delay, reasons, reasons_read);
+    check_inflight(first_chirps, tile_chirps, read_time, delay, reasons, reasons_read);
   endtask
 
   // Stimulus, slots and abort interrupts as the ports show them
-  task automatic check_inflight(int unsigned first_chirps, int unsigned read_time,
+  task automatic check_inflight(int unsigned first_chirps, int unsigned tile_chirps,
+                                int unsigned read_time,
                                 int unsigned delay[2], logic [31:0] reasons,
                                 longint unsigned reasons_read);
     int last = int'(first_chirps) - 1;  // frame 0's last chirp
@@ -205,8 +215,8 @@
     gap[1] = frame_start[2] - flight_chirp_close(last + 1);
     $display("figure chirp period %0d, beat interval %0d, F %0d, frame 0 has %0d chirps, %s",
              flight_chirp_start(1) - flight_chirp_start(0), beat_interval, read_time, first_chirps,
-             $sformatf("its last chirp %0d in tile %0d of %0d chirps", last, last / (64 / NUM_RX),
-                       64 / NUM_RX));
+             $sformatf("its last chirp %0d in tile %0d of %0d chirps", last, last / tile_chirps,
+                       tile_chirps));
     $display("figure frame 0 last chirp closed in cycle %0d and read out by %0d, %s",
              flight_chirp_close(last), read_end[last],
              $sformatf("frame 1 requested in cycle %0d (%0d after the close)", frame_start[1], gap[0]));
