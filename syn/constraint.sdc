@@ -32,11 +32,12 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 # sender. A module outside that table, such as a Doppler part laid out alone,
 # takes 0.5 T on every unit port.
 #
-# Two flags are ORs of their sender's own flops, with no input in their cone,
-# and control takes them through its refusal logic to PSLVERR in the same
-# cycle. They are given 0.3 T in the sender and 0.7 T in control, because
-# 0.5 T, the clock latency and the 0.3 T output delay of PSLVERR would leave
-# that logic no time.
+# The ingress busy flag, its early frame request and the memory idle flag are
+# shallow logic of their sender's own flops, with no input in their cone, and
+# control takes them through its refusal logic to PSLVERR in the same cycle.
+# They are given 0.3 T in the sender and 0.7 T in control, because 0.5 T, the
+# clock latency and the 0.3 T output delay of PSLVERR would leave that logic
+# no time.
 #
 # The minimum delays of a net between units meet at the clock edge. A unit
 # output must not change before the edge at its reference pin, and the
@@ -50,8 +51,8 @@ set flag_out_max [expr {0.70 * $clk_period}]
 set flag_in_max [expr {0.30 * $clk_period}]
 set unit_in_min 0.0
 set unit_out_min 0.0
-array set flag_outputs {sgr_ingress busy_o sgr_mem_port idle_o}
-array set flag_inputs {sgr_ctrl {ingress_busy_i mem_idle_i}}
+array set flag_outputs {sgr_ingress {busy_o frame_start_next_o} sgr_mem_port idle_o}
+array set flag_inputs {sgr_ctrl {ingress_busy_i frame_start_next_i mem_idle_i}}
 
 set unit_inputs {}
 set unit_outputs {}
@@ -84,7 +85,7 @@ if { [llength $data_outputs] > 0 } {
   set_output_delay -min $out_min -clock clk $data_outputs
 }
 
-# Registered ports and the two flags are set after the rest, and their maximum
+# Registered ports and the flags are set after the rest, and their maximum
 # delay replaces the 0.5 T given to every unit port.
 if { [llength $unit_inputs] > 0 } {
   set_input_delay -max $unit_max -clock clk -reference_pin $reference_clock_pin $unit_inputs
