@@ -95,7 +95,7 @@ Weaknesses found by review or reading
 - The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. They are timed only by the pre-placement estimates of ``make floorplan``, which all meet 360 MHz (README). The band powers grew the angle engine from 179,158 to 254,372 cells.
 - Ingress flags that come after a port has completed its frame (an excess chirp, a stray beat) carry only the slot number. Found by reading and not tested: a port that stays done for frame F while the other ports move on and never sees a frame start would put its late flags onto whichever frame is granted F's slot next.
 - The unit port split times one net through logic in ``sgr_top``: the list-overflow signal into control is an AND of handshake signals of the detection list and the angle engine. It is counted as a logic output (0.5 T), so the AND gate's own delay lies outside both units' budgets.
-- Control's ``PSLVERR`` depends on two unit inputs from logic outputs of other units, the early frame request ``frame_start_next`` through the table lock and the memory port's ``idle_o`` through the region-write check. Each path from unit input to block port has 0.2 T of budget, less the clock tree's latency at the reference pin. In ``make floorplan UNITS=sgr_ctrl`` the worst of them, from ``mem_idle_i``, is also the unit's worst path at +286.3 ps.
+- Control's ``PSLVERR`` depends on three unit inputs from logic outputs of other units in the same cycle: ingress's early frame request ``frame_start_next`` through the table lock, and ingress's ``busy_o`` and the memory port's ``idle_o`` through the region-write check. With 0.5 T at each end the first missed by 104.0 ps after clock-tree synthesis in control's layout. Each is shallow logic of its sender's own flops, so the SDC gives these three nets 0.3 T in the sender and 0.7 T in control. That list is written by hand in the SDC, not generated from the RTL like the registered ports, so a change that puts an input or deeper logic into one of these cones is caught only by the sender's own timing: the memory port's layout meets ``idle_o`` at +273.5 ps (its worst path), and ``make floorplan UNITS=sgr_ingress`` gives ``busy_o`` +680.6 ps and ``frame_start_next_o`` +563.7 ps before placement, with the unit's worst path at +384.2 ps.
 - The point-cloud writer takes records through an input register, so each record is accepted one cycle later than before. Its rate of one record every three cycles is unchanged.
 - The memory port takes every client request into a one-entry register, so AR and AW leave one cycle later than before. ``chirp_timing`` went from 83.5% to 83.4% plane-read and from 89.9% to 89.8% cube-write useful beats at worst.
 - The top-level testbench accepts cube W beats with ``WSTRB`` zero at any time, because it cannot tell from the ports alone which burst belongs to an aborted frame. A live frame's beat with zero strobes still fails the checker, which rebuilds every frame's cube from the beats that reached memory.
