@@ -16,10 +16,8 @@ Targets missed or not measured
 
 - Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose ``make floorplan`` on the RTL with compression gives +760.0 ps at 23,930 cells.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- The SDC now splits every net between two units into a sender's and a receiver's maximum delay that add up to the period, and holds each unit output to the receiver's minimum input delay of 0.05 T. Under that SDC only the detection list is laid out to the end of routing, and it meets timing (README, commit 4428c9f for RTL and SDC). Its first run without a hold margin missed BC hold by 15.3 ps on 43 outputs, so the layout config now makes hold repair aim 30 ps past zero. The other routed figures in the README come from earlier RTL and from an SDC whose budgets did not compose, so they do not show the units meeting timing inside the block:
+- The SDC splits every net between two units into a sender's and a receiver's maximum delay that add up to the period, and the minimum delays of such a net meet at the clock edge of each unit's reference pin. Under it the detection list, memory port, control and point-cloud writer meet timing at both corners to the end of routing (README). Hold on a net between units in the assembled block then rests on the hold slack each of the two layouts keeps at its ports, at least 24.5 ps at BC in the four runs, because layout repair aims 30 ps past zero. That is the only allowance for skew between the clock trees of two units, which the unit layouts, each timed against its own tree, do not show. No whole-block layout has been run. The units below are not laid out under the split:
 
-  - Control (RTL of 622f7d5, SDC and hold margin of 4428c9f): clock-tree hold repair put in 2,104 buffers (416 in the run before the output minimum delay), and detailed routing was still at 87 violations after 12 iterations and 95 minutes when it was stopped for the session's time. It gave no timing figure. Whether the output hold requirement or the hold margin causes the congestion has not been found. The routed figures in the README are from the release 1.2 RTL with 0.3 T on every port.
-  - The memory port (RTL and SDC of a700ebd) and the point-cloud writer (RTL and SDC of 52ab22a, whose table still timed the memory port's ready inputs at 0.5 T where the final table gives 0.2 T) were stopped in detailed routing for the session's time, at 5,791 and 9,214 violations. The memory port's run had waited 34 minutes before detailed routing, because two detailed routes beside control's did not fit in memory. Their routed figures in the README are from release 1.0 RTL with block-level delays on every port.
   - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (from commit f59c18d) and the SDC that gave every unit port 0.3 T and timed the inputs from a register clock pin (from commit 7e5e8dc; the runs' own commit was not recorded), with 55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Both changes that these runs called for are now made and have not been laid out. The SDC times the outputs a unit drives into other units' flops, and its ``rst_ni``, from the unit's own clock pins as it times its inputs, and the tile address logic has a bank stage beside each bank behind registered range-bin and abort inputs. ``make floorplan UNITS=sgr_cube_writer`` on the final RTL under the unit port split gives +214.6 ps at 58,023 cells and 92 macros, with its worst path from ``wr_data_pop_i``, which still reaches the tile read enable through the queue credit in the same cycle. The layout is to run alone at the start of a session. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The bank stages and per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands up to two cycles later, in a tile that reset has emptied, and a write to an unknown address can land in each of the first two clock edges after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
 - The default build maps to 304 macros (``make macros``), 32 more than release 1.0 for the block staging (28 ``fakeram_256x128``) and the split angle snapshot buffer (4 more ``fakeregfile_64x64``). Whether a floorplan can place them is not known. With the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core (``make macro_place MACRO_PLACE_NETLIST=macros``), the macro placer ran 58 minutes without a result and was stopped. The flow flattens the netlist, so the placer has no hierarchy to group the macros by. The 64 macros of the earlier detection list alone were placed in 18 minutes.
