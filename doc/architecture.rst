@@ -217,6 +217,16 @@ The frame sequencer answers a request in the cycle in which it arrives, two cycl
 
 A granted frame locks the table banks of its profile from the cycle after its beat, one cycle before its request arrives. Control forms the grant decision once more on ``frame_start_next``, from the same histories one step younger, and locks the banks on that early decision. It takes the slots that were free in the beat's cycle less a slot that a grant takes in its own cycle, so a second request one cycle behind a grant sees that slot taken. In the request cycle the grant holds the lock, and from the next cycle the slot state. An assertion checks that every early decision is followed by the same grant. The profile check (legal fields, and the cube and power map sizes against their regions) runs on the committed profile and the sizes of one cycle and is registered twice, so the early decision sees the verdict on the beat's cycle one cycle before the grant does, and a commit just before the beat reaches both alike. The other region checks (alignment, overlap and the end of the address space) reach the early decision one cycle older than the grant. Both agree whenever ``ENABLE`` was set in the beat's cycle, because the block refuses region writes while ``ENABLE`` is 1 and the write that sets it comes at least two cycles after the last region write. A frame refused as disabled locks nothing, whatever the regions.
 
+Ingress, the cube writer, the Doppler engine and the angle engine each report at most one error event per cycle, as flags with the slot of their frame. Control sets the flags in ``ERR_STATUS`` and adds them to the flags of the frame that holds the slot, which go into its header. The last three units report only while their frame holds its slot. Ingress can report for a frame that has lost its slot. A port that has completed frame F stays with F until its own next frame-start beat, and its excess chirp starts and stray beats in that time belong to F, while the other ports may already have started frame H in F's slot. Ingress therefore keeps a bit per port that marks the port's frame as gone from its slot, and control takes events so marked into ``ERR_STATUS`` alone:
+
+- The bit is set in the request cycle of a grant of the port's slot, when ingress sees ``frame_grant`` and ``frame_slot``. A port enters the granted frame at the earliest in the next cycle (stage C), so every port that holds the slot in the grant cycle belongs to an older frame.
+- The bit is cleared when the port enters a frame.
+- Flags of a port whose bit is set, or is set in the same cycle, leave ingress marked ``status_only``, and so do flags that ingress still holds for the slot in the grant cycle.
+- An event that reaches control in the grant cycle itself is cleared from the slot's flags by the grant, as the slot state is.
+- The same bit keeps such flags out of the stream flags that ingress reports for an abort of the slot's new frame.
+
+Ingress holds the late flags of each slot and the marked ones in three entries and sends one entry per cycle, taking waiting entries in turn, so a port that keeps sending stray beats delays no other entry by more than two cycles.
+
 Cube compression
 ----------------
 
