@@ -219,10 +219,11 @@ A granted frame locks the table banks of its profile from the cycle after its be
 
 Ingress, the cube writer, the Doppler engine and the angle engine each report at most one error event per cycle, as flags with the slot of their frame. Control sets the flags in ``ERR_STATUS`` and adds them to the flags of the frame that holds the slot, which go into its header. The last three units report only while their frame holds its slot. Ingress can report for a frame that has lost its slot. A port that has completed frame F stays with F until its own next frame-start beat, and its excess chirp starts and stray beats in that time belong to F, while the other ports may already have started frame H in F's slot. Ingress therefore keeps a bit per port that marks the port's frame as gone from its slot, and control takes events so marked into ``ERR_STATUS`` alone:
 
-- The bit is set in the request cycle of a grant of the port's slot, when ingress sees ``frame_grant`` and ``frame_slot``. A port enters the granted frame at the earliest in the next cycle (stage C), so every port that holds the slot in the grant cycle belongs to an older frame.
-- The bit is cleared when the port enters a frame.
-- Flags of a port whose bit is set, or is set in the same cycle, leave ingress marked ``status_only``, and so do flags that ingress still holds for the slot in the grant cycle.
-- An event that reaches control in the grant cycle itself is cleared from the slot's flags by the grant, as the slot state is.
+- The bit is set in the request cycle of a grant of the port's slot, when ingress sees ``frame_grant`` and ``frame_slot``. A port enters the granted frame at the earliest in the next cycle (stage C), so every port that holds the slot in the grant cycle belongs to an older frame. A port whose frame-start beat is in stage C in the grant cycle is taken with the slot of the frame it enters there.
+- The bit is cleared when the port enters a frame, and reset clears it. The same slot is never granted in two consecutive cycles, so the cycle in which a port enters a frame never also sets its bit.
+- The bit marks only the flags of a completed port (stray beats and excess chirp starts), which never come in the cycle of a frame-start beat. Flags raised with a frame-start beat (a chirp closed short, a transmit slot of the first chirp) belong to the chirp's own frame and travel with its chirp, as before. A port that enters a refused frame, or waits after an abort, raises no flags until its next frame-start beat, because its beats are discarded.
+- Flags of a port whose bit is set, or is set in the same cycle, leave ingress marked ``status_only``, and so do flags that ingress still holds for the slot in the grant cycle and does not send in that cycle.
+- Ingress's error events reach control in the cycle in which they leave ingress, with no register between. An event that reaches control in the grant cycle itself is cleared from the slot's flags by the grant, as the slot state is.
 - The same bit keeps such flags out of the stream flags that ingress reports for an abort of the slot's new frame.
 
 Ingress holds the late flags of each slot and the marked ones in three entries and sends one entry per cycle, taking waiting entries in turn, so a port that keeps sending stray beats delays no other entry by more than two cycles.
