@@ -225,6 +225,7 @@ Ingress, the cube writer, the Doppler engine and the angle engine each report at
 - Flags of a port whose bit is set, or is set in the same cycle, leave ingress marked ``status_only``, and so do flags that ingress still holds for the slot in the grant cycle and does not send in that cycle.
 - Ingress's error events reach control in the cycle in which they leave ingress, with no register between. An event that reaches control in the grant cycle itself is cleared from the slot's flags by the grant, as the slot state is.
 - The same bit keeps such flags out of the stream flags that ingress reports for an abort of the slot's new frame.
+- An abort names a slot, and it ends the part of every port in that slot's frame. A port whose bit is set is not in that frame, so an abort of the slot's new frame leaves it with its completed frame, and its stray beats and excess chirp starts still count and flag that frame.
 
 Ingress holds the late flags of each slot and the marked ones in three entries and sends one entry per cycle, taking waiting entries in turn, so a port that keeps sending stray beats delays no other entry by more than two cycles.
 

@@ -1331,7 +1331,7 @@ Bits [18:16] are set by the reasons of a refusal, bits 19 and 21 by the reason o
 
 ``IRQ_STATUS.ERROR`` is set in the cycle in which a bit of ``ERR_STATUS`` goes from 0 to 1 while the same bit of ``ERR_ENABLE`` is 1. ``ERR_ENABLE`` gates only ``ERROR``: every error is recorded in ``ERR_STATUS`` whatever its enable, and ``irq_o`` is still gated by ``IRQ_ENABLE.ERROR``. A bit that is already 1 sets nothing when its event repeats, and enabling a bit that is already 1 does not set ``ERROR`` either. A bit cleared by software and set again by a later event sets ``ERROR`` again. An event in the cycle of an ``ERR_ENABLE`` write is gated by the enable before the write. At reset every defined bit of ``ERR_ENABLE`` is 1.
 
-A frame's header carries the flags that reached the frame before the header was formed. The point-cloud writer forms the header once the frame is Doppler-complete and its last record has been taken, without waiting for the B responses of its records. Three flags can come later: ``excess_chirps`` or ``chirp_long`` for an excess chirp or a stray beat on a port that has completed the frame in ingress, and ``axi_error`` for an error response to one of the frame's own ring writes. Such a flag always sets its ``ERR_STATUS`` bit, and it reaches the header only when it comes before the header is formed. A flag of ingress belongs to the frame that the port completed, never to a later frame, even when the other ports have started the next frame in the same slot. Once the sequencer has granted that slot to a later frame, the flag sets its ``ERR_STATUS`` bit only, and it reaches neither the later frame's header nor the stream flags of its abort.
+A frame's header carries the flags that reached the frame before the header was formed. The point-cloud writer forms the header once the frame is Doppler-complete and its last record has been taken, without waiting for the B responses of its records. Three flags can come later: ``excess_chirps`` or ``chirp_long`` for an excess chirp or a stray beat on a port that has completed the frame in ingress, and ``axi_error`` for an error response to one of the frame's own ring writes. Such a flag always sets its ``ERR_STATUS`` bit, and it reaches the header only when it comes before the header is formed. A flag of ingress belongs to the frame that the port completed, never to a later frame, even when the other ports have started the next frame in the same slot. Once the sequencer has granted that slot to a later frame, the flag sets its ``ERR_STATUS`` bit only, and it reaches neither the later frame's header nor the stream flags of its abort. An abort of the later frame does not end the port's part in its completed frame, so its stray beats and excess chirp starts are still counted and flagged until its next frame start.
 
 ``IRQ_STATUS.FRAME_DONE`` is set when a header write completes and ``IRQ_STATUS.FRAME_DROPPED`` by every refusal and abort. ``irq_o`` is high exactly while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, so it changes in the same cycle as the register that causes the change.
 
