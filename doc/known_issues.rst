@@ -24,8 +24,8 @@ Targets missed or not measured
 - CI on two cores meets its 90-minute limit but not the 60 minutes aimed at. ``.ci/run`` under ``taskset -c 0,1`` on an otherwise idle machine, from a clean clone with an empty HOME and a cold compiler cache, took 85 min 29 s and 10,210 CPU s and passed: lint 35 s, test 3,752 s (244 passed, 7,483 CPU s), elab 88 s beside formal 546 s, and mutants 794 s (101 killed, 10 proved, 2 waived). The release 1.2 tree had taken 102 min 20 s on a loaded machine. Since then the eqy proofs of the equivalent mutant rows prove whole nets in one partition instead of one bit each (the eight took 388 CPU s against 1,429 s), the test runner starts the four longest runs first and builds the list64 model beside the default one, the proofs start in the order of their measured times, and the cube writer testbench's watchdog is 1.5 million cycles instead of 3 million, which shortens its hanging mutant rows. No check left CI and no test moved to ``make regress``. The test step is now most of the time. The four full-timing runs and ``size_change_gap`` take about 1,700 CPU s, and about 1,200 of the 1,750 CPU s of unit tests go to model builds (five builds of the control testbench, ingress builds at about 230 s for 34 s of simulation). Reaching 60 minutes needs shorter top-level runs or fewer unit model builds, and each full-timing run's three frames define its README figures.
 - Compressed frames at ``N = 512`` and ``L = 32`` (``dv/top/chirp_timing_compress.f``) reach 83.8%, 83.7% and 83.7% plane-read useful beats for the three frames, 3.7 points above the 80% target, with 2.3 ms latency and 89.9% of cube-write beats useful. Before the fill took compressed planes two at a time they reached 78.8%, 78.7% and 78.1%. A trace of a one-frame run of the same profile gave 54,781 active cycles without a beat, of which 32,378 were the read latency at the start of the 512 plane fills (58 to 72 cycles each, against 384 beats of data) and 21,893 were gaps between beats from the memory stalls. At the full profile a compressed plane is 1,536 beats, and no release run has measured it.
 - The plane-read useful-beat ratio at ``L = 32`` (``dv/top/chirp_timing.f``) is 83.5% at worst, only 3.5 points above the 80% target. Latency is measured to the header's B response, an upper bound on the last record's write.
-- The ``rx4`` build misses the 80% plane-read target at full chirp timing (``N = 512``, 9-cycle beats, 7,200-cycle chirps), with ``compress`` set or clear. ``chirp_timing_compress_rx4`` (``L = 32``) reaches 69.0%, 69.0% and 69.1% for its three frames and ``chirp_timing_compress_rx4_l64`` (``L = 64``) 77.7%, 77.9% and 77.8%, so both are listed as known failures. Both run in ``make regress``, to keep CI within its time. Latency (0.62 ms and 1.35 ms at worst) and cube-write beats (89.7% and 89.9% at worst) meet their targets, and both runs are bit-true with every client's bytes as predicted. The same stimulus without ``compress``, run as a probe and not kept, gives 69.0%, 69.0% and 68.9% at ``L = 32`` and 77.6%, 77.5% and 77.4% at ``L = 64``, so the fill pairing brings compressed planes level with raw ones and the shortfall belongs to the build. A raw plane of this build at ``L = 32`` is 192 beats, the size of a compressed pair, and each such fill pays the memory model's 54 to 70 cycles of read latency at its start besides the stalls, about 86 cycles without a beat per 192 beats of data. The full profile (``L = 128``) has not been run in this build.
-- In the same runs compute waits for the first plane of a compressed pair. At ``L = 32`` the plane-read phase of a compressed frame lasted 212,696 to 212,884 cycles against 201,249 to 201,317 for the first two raw frames and 196,608 cycles of compute (512 planes of 384), so compute idled about 64 cycles of every 768 (one pair). Latency rose from 0.59 ms raw to 0.62 ms. At ``L = 64`` the compressed phase lasted 406,053 to 406,085 cycles against 404,593 to 404,952 raw and 393,216 of compute, about 50 cycles of every 1,536, and the compressed latency (1.35 ms) was below the raw one (1.42 ms).
+- The ``rx4`` build misses the 80% plane-read target at full chirp timing (``N = 512``, 9-cycle beats, 7,200-cycle chirps), with ``compress`` set or clear. We ran the four tests of ``make regress`` named below on the RTL of commit 644eb48. ``chirp_timing_compress_rx4`` (``L = 32``) reached 69.0%, 68.6% and 68.9% for its three frames and ``chirp_timing_compress_rx4_l64`` (``L = 64``) 77.6%, 77.7% and 77.7%. The same stimulus without ``compress`` (``chirp_timing_rx4`` and ``chirp_timing_rx4_l64``) reached 68.8%, 68.6% and 68.7% at ``L = 32`` and 77.4%, 77.5% and 77.3% at ``L = 64``. All four are listed as known failures, and they run in ``make regress`` to keep CI within its time. Latency (0.63 ms and 1.35 ms compressed, 0.59 ms and 1.42 ms raw, at worst) and cube-write beats (89.7% at worst) meet their targets, and ``check_e2e.py``, which the runner skips after a failed simulation and which we ran by hand, found all four runs bit-true with every client's bytes as predicted. The fill pairing therefore brings compressed planes level with raw ones, and the shortfall belongs to the build. A raw plane of this build at ``L = 32`` is 192 beats, the size of a compressed pair, and each such fill pays the memory model's 54 to 70 cycles of read latency at its start besides the stalls, about 86 to 89 cycles without a beat per 192 beats of data. The full profile (``L = 128``) has not been run in this build.
+- In the same runs compute waits for the first plane of a compressed pair. At ``L = 32`` the plane-read phase of a compressed frame lasted 213,217 to 213,651 cycles against 201,262 and 201,276 for the first two raw frames and 196,608 cycles of compute (512 planes of 384), so compute idled about 65 to 67 cycles of every 768 (one pair). Latency rose from 0.59 ms raw to 0.63 ms. At ``L = 64`` the phase of the first two compressed frames lasted 406,309 and 406,532 cycles against 404,427 and 404,907 raw and 393,216 of compute, about 51 to 52 cycles of every 1,536, and the compressed latency (1.35 ms) was below the raw one (1.42 ms).
 
 Verification gaps
 -----------------

@@ -82,7 +82,7 @@ Only figures that a make target measured are listed.
 | RTL against the reference model, N = 128, L = 32, three frames | bit-true | bit-true on every stage | `make test` (dv/top/e2e_small.f and the other top-level tests) |
 | compressed frames against the reference model, N = 128, L = 32, default, rx4 and rx8 builds, and compressed frames alternating with raw ones while the previous frame is in the angle engine | bit-true | bit-true on every stage, cube and Doppler cube compared block by block | `make test` (dv/top/e2e_compress.f, e2e_compress_rx4.f, e2e_compress_rx8.f, compress_alternate.f) |
 | compressed 384-chirp frames at full chirp timing, N = 512 | latency within 15 ms, 80% plane reads and 70% cube writes useful | latency 2.3 ms, 83.7% plane reads and 89.9% cube writes useful at worst | `make test` (dv/top/chirp_timing_compress.f) |
-| compressed frames at full chirp timing in the rx4 build, N = 512, L = 32 (384 chirps) and L = 64 (768 chirps) | latency within 15 ms, 80% plane reads and 70% cube writes useful | plane reads missed: 69.0% and 77.7% useful at worst, raw frames of the same stimulus 68.9% and 77.4%; cube writes 89.7% and 89.9%, latency 0.62 ms and 1.35 ms | `make regress` (dv/top/chirp_timing_compress_rx4.f, chirp_timing_compress_rx4_l64.f), both known failures |
+| compressed frames at full chirp timing in the rx4 build, N = 512, L = 32 (384 chirps) and L = 64 (768 chirps), and raw frames of the same stimulus | latency within 15 ms, 80% plane reads and 70% cube writes useful | plane reads missed, at 68.6% and 77.6% useful at worst compressed and 68.6% and 77.3% raw. Cube writes 89.7% and 89.8% compressed and 89.8% and 89.9% raw, latency 0.63 ms and 1.35 ms compressed and 0.59 ms and 1.42 ms raw. Measured on the RTL of commit 644eb48 | `make regress` (dv/top/chirp_timing_compress_rx4.f, chirp_timing_compress_rx4_l64.f, chirp_timing_rx4.f, chirp_timing_rx4_l64.f), all four known failures |
 | one-bin dynamic range, two targets in one range bin, reference model | measured and stated as the mode's cost | compressed 46 dB at N = 128 and 51 dB at the full profile, against 61 dB and 64 dB raw, monotonic over the sweep | `make dynamic_range` |
 | DRAM bytes per frame of each memory-port client, 384-chirp frames at full chirp timing, N = 512, raw and compressed | as the traffic table predicts, compressed cube traffic half the raw | every client exact in both runs; compressed against raw 0.500 for cube writes, plane fills and snapshots, 0.503 for the Doppler write-back with its raw power rows, 0.501 for all clients | `make test` (dv/top/chirp_timing.f, chirp_timing_compress.f) |
 | compressed frames under stress: 35% AXI stalls with reads 200 to 800 cycles late in random order and stream stalls, block and memory reset in the cube writes and in the Doppler phase, compressed to raw and back with new N and L during angle work, L = 256, N = 1024 (rx4), N = RANGE_MAX in the range256 and range512 builds | bit-true, two good frames after each reset | bit-true on every stage in all nine tests, both resets reached as aimed | `make test` (dv/top/compress_backpressure.f, compress_alternate_backpressure.f, compress_reset_cube_write.f, compress_reset_doppler.f, compress_overlap.f, compress_loops256_rx4.f, compress_range1024_rx4.f) and `make regress` (dv/top/compress_range256.f, compress_range512.f) |
