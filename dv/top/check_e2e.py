@@ -115,6 +115,7 @@ class Run:
         self.build = Build()
         self.refused = defaultdict(set)
         self.done = defaultdict(dict)  # segment: {frame number: slot}
+        self.done_cycle = defaultdict(dict)  # segment: {frame number: cycle the testbench saw it done}
         self.chunks = defaultdict(list)  # segment: [(chunk, length, read, write)]
         self.dropped_events = defaultdict(list)
         self.profiles = defaultdict(dict)  # segment: {request: Profile}
@@ -147,6 +148,7 @@ class Run:
                 self.segments = int(values[0]) + 1
             elif kind == "done":
                 self.done[int(values[0])][int(values[1])] = int(values[2])
+                self.done_cycle[int(values[0])][int(values[1])] = int(values[3])
             elif kind == "ring":
                 self.chunks[int(values[0])].append((int(values[1]), int(values[2]), int(values[3], 16),
                                                     int(values[4], 16)))
@@ -844,10 +846,18 @@ def check_segment(run, segment, report):
         extra = stages.error_mask("ecc_double") if number in run.ecc_double[segment] else 0
         reads = cube_reads([edit[1:] for edit in run.cube_edits[segment] if edit[0] == number])
         alternative = run.alternatives[segment].get(request_of.get(number))
+        # A late flag raised after the frame was reported done came after its header was formed, so
+        # it sets ERR_STATUS alone.
+        done_at = run.done_cycle[segment].get(number)
+        errors = frame.errors if done_at is None else frame.errors_before(done_at + 1)
+        for cycle, flag in frame.late_flags:
+            if done_at is not None and cycle > done_at:
+                report(f"segment {segment} frame {number}: {stages.error_names(flag)[0]} in cycle {cycle}, after the "
+                       f"frame was done in cycle {done_at}, left out of its header")
         if alternative is not None:
-            other = run_frame(frame.re, frame.im, alternative, frame_tables, build, number, frame.errors, extra,
+            other = run_frame(frame.re, frame.im, alternative, frame_tables, build, number, errors, extra,
                               frame.adc_sat, slot=slot, repair_state=state.copy(), cube_reads=reads)
-        result = run_frame(frame.re, frame.im, frame.profile, frame_tables, build, number, frame.errors, extra,
+        result = run_frame(frame.re, frame.im, frame.profile, frame_tables, build, number, errors, extra,
                            frame.adc_sat, slot=slot, repair_state=state, cube_reads=reads)
         cube_format |= bool(result.errors & stages.error_mask("cube_format"))
         if number in run.aborted[segment]:

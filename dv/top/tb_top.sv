@@ -1508,6 +1508,7 @@ module tb_top;
 `include "dv/top/tb_top_compress.svh"
 `include "dv/top/tb_top_ddm.svh"
 `include "dv/top/tb_top_abort.svh"
+`include "dv/top/tb_top_late.svh"
 
   initial begin
     void'($value$plusargs("out=%s", out_dir));
@@ -1592,6 +1593,8 @@ module tb_top;
       "ddm_cfar_edges": run_ddm_cfar_edges();
       "ddm_reset_doppler": run_ddm_reset_doppler();
       "abort_inflight": run_abort_inflight();
+      "late_flags": run_late_flags(1'b0);
+      "late_flags_abort": run_late_flags(1'b1);
       default: run_feature_scenario(scenario);
     endcase
 

@@ -8,6 +8,10 @@ received_before() gives the chirps that passed.
 
 A chirp of an aborted frame reaches the repair unit when every port closed it
 before the abort. A chirp still open on any port at the abort is discarded.
+
+A stray beat or an excess chirp start on a port that has closed its last chirp
+of a frame flags that frame. Such a late flag reaches the frame's header only
+if it comes before the header is formed, so its cycle is kept for the checker.
 """
 
 from dataclasses import dataclass, field
@@ -144,6 +148,8 @@ class IngressFrame:
     closed: np.ndarray = None  # (chirp, port), the port has closed the chirp
     started: np.ndarray = None  # (chirp, port), cycle of the chirp start, -1 before it
     closed_at: np.ndarray = None  # (chirp, port), cycle of the close, -1 before it
+    own_errors: int = 0  # flags raised while the port that raised them was still in the frame
+    late_flags: list = field(default_factory=list)  # (cycle, flag) raised after a port's last chirp
 
     def received(self):
         """Number of leading chirps closed on every port."""
@@ -159,6 +165,14 @@ class IngressFrame:
         done = np.all((self.closed_at >= 0) & (self.closed_at < cycle), axis=1)
         missing = np.flatnonzero(~done)
         return int(missing[0]) if len(missing) else len(done)
+
+    def errors_before(self, cycle):
+        """Flags of the frame, leaving out late flags raised in or after the given cycle."""
+        errors = self.own_errors
+        for when, flag in self.late_flags:
+            if when < cycle:
+                errors |= flag
+        return errors
 
 
 @dataclass
@@ -217,6 +231,14 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
     def active(index):
         return index is not None and frames[index].granted and frames[index].status in ("open", "complete")
 
+    def flag(frame, p, name, cycle):
+        mask = error_mask(name)
+        frame.errors |= mask
+        if p in frame.finished:
+            frame.late_flags.append((cycle, mask))
+        else:
+            frame.own_errors |= mask
+
     def close_chirp(p, short, cycle):
         port = ports[p]
         frame = frames[port.frame]
@@ -225,7 +247,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
         frame.closed_at[port.chirp - 1, p] = cycle
         if short:
             frame.short_chirps.add(port.chirp - 1)
-            frame.errors |= error_mask("chirp_short")
+            flag(frame, p, "chirp_short", cycle)
         if port.chirp == frame.profile.chirps(build):
             frame.finished.add(p)
             if len(frame.finished) == build.num_ports and frame.status == "open":
@@ -308,7 +330,7 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
                 port.excess = True
                 frame.excess_chirps += 1
                 result.excess_chirps += 1
-                frame.errors |= error_mask("excess_chirps")
+                flag(frame, p, "excess_chirps", cycle)
                 continue
             port.excess = False
             port.open = True
@@ -317,13 +339,13 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
             frame.started[port.chirp - 1, p] = cycle
             if (user >> 2) & 0xF != expected_slot(frame.profile, port.chirp - 1, build):
                 frame.slot_error_chirps.add(port.chirp - 1)
-                frame.errors |= error_mask("slot_error")
+                flag(frame, p, "slot_error", cycle)
         elif port.excess:
             continue
         elif not port.open:
             frame.dropped_beats += 1
             result.dropped_beats += 1
-            frame.errors |= error_mask("chirp_long")
+            flag(frame, p, "chirp_long", cycle)
             continue
 
         # sample store

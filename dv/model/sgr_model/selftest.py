@@ -721,6 +721,11 @@ def check_ingress():
     expect(np.array_equal(frame.re, want), "slot error zeroes the whole chirp")
     expect(stages.error_names(frame.errors) == ["chirp_long", "slot_error", "excess_chirps"], "flags")
     expect(out.dropped_beats == 1 and out.excess_chirps == 1, "counters")
+    own = stages.error_mask("chirp_long") | stages.error_mask("slot_error")
+    expect(frame.own_errors == own and frame.late_flags == [(10 ** 6, stages.error_mask("excess_chirps"))],
+           "the excess chirp is a late flag")
+    expect(frame.errors_before(10 ** 6) == own and frame.errors_before(10 ** 6 + 1) == frame.errors,
+           "late flags before a cycle")
 
     # a pause past the timeout closes chirp 3 short and drops the rest
     late = [ingress.Beat(b.cycle + (30 if b.cycle >= 3 * 256 + 100 else 0), b.port, b.user, b.last, b.data)
