@@ -41,6 +41,7 @@ module sgr_ingress
   output logic err_valid_o,
   output logic err_slot_o,
   output err_flags_t err_flags_o,
+  output logic err_status_only_o,  // for ERR_STATUS only, the frame has lost its slot
   output logic busy_o,
   // CHIRP BUFFER ECC
   input ecc_inject_t ecc_inject_i,
@@ -236,7 +237,8 @@ module sgr_ingress
     .excess_chirps_o     (excess_chirps_o),
     .err_valid_o         (err_valid_o),
     .err_slot_o          (err_slot_o),
-    .err_flags_o         (err_flags_o)
+    .err_flags_o         (err_flags_o),
+    .err_status_only_o   (err_status_only_o)
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

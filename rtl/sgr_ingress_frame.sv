@@ -64,7 +64,8 @@ module sgr_ingress_frame
   // FRAME ERRORS AFTER A PORT'S LAST CHIRP
   output logic err_valid_o,
   output logic err_slot_o,
-  output err_flags_t err_flags_o
+  output err_flags_t err_flags_o,
+  output logic err_status_only_o  // frame no longer holds err_slot_o
 );
 
   localparam int unsigned SAT_W = 28;  // exact per-port count of one frame
@@ -225,6 +226,29 @@ module sgr_ingress_frame
   assign abort_o = abort_now;
   assign start_abort_o = start_abort_now;
 
+  // PORTS WHOSE FRAME HAS LOST ITS SLOT
+  // A grant is seen in its request cycle, a cycle before any port can enter
+  // the new frame, so every port then holding the granted slot belongs to an
+  // older frame. Its flags go to ERR_STATUS only, until it enters a frame.
+  logic                 grant_request;
+  logic [NUM_PORTS-1:0] gone_q;
+  logic [NUM_PORTS-1:0] gone_set;
+  logic [NUM_PORTS-1:0] gone;
+  logic [NUM_PORTS-1:0] held_slot;  // slot after any entry in this cycle
+
+  assign grant_request = request_active && frame_grant_i;
+  assign held_slot = (port_enter_i & enter_slot_o) | (~port_enter_i & port_slot_i);
+  assign gone_set = grant_request ? ~(held_slot ^ {NUM_PORTS{frame_slot_i}}) : '0;
+  assign gone = gone_q | gone_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gone_q <= '0;
+    end else begin
+      gone_q <= gone_set | (gone_q & ~port_enter_i);
+    end
+  end
+
   // STREAM FLAGS RAISED PER SLOT
   // Kept from the grant so that an aborted frame can still report them.
   err_flags_t [1:0] raised;
@@ -234,10 +258,10 @@ module sgr_ingress_frame
   always_comb begin
     raised = slot_raised_i;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_stray_i[p]) begin
+      if (port_stray_i[p] && !gone[p]) begin
         raised[port_slot_i[p]].chirp_long = 1'b1;
       end
-      if (port_excess_i[p]) begin
+      if (port_excess_i[p] && !gone[p]) begin
         raised[port_slot_i[p]].excess_chirps = 1'b1;
       end
     end
@@ -462,27 +486,66 @@ module sgr_ingress_frame
   assign frame_end_sat_o = end_out_sat_q;
 
   // DROPPED BEATS, EXCESS CHIRPS AND THEIR FRAME FLAGS
-  // Flags after a port's last chirp go to the frame through control, one slot per cycle.
+  // Flags after a port's last chirp wait in one entry per slot and one for
+  // frames that have lost their slot. One entry goes to control per cycle,
+  // the waiting entries in turn, so a port that keeps sending stray beats
+  // holds up no other entry for more than two cycles.
+  localparam logic [1:0] GONE = 2'd2;  // entry of frames without a slot
+
   logic [31:0] dropped_beats_q;
   logic [31:0] excess_chirps_q;
-  logic [1:0] late_long_d, late_long_q;
-  logic [1:0] late_excess_d, late_excess_q;
-  logic err_pick;
+  logic [2:0] late_long_d, late_long_q;
+  logic [2:0] late_excess_d, late_excess_q;
+  logic [2:0] late_pend;
+  logic [1:0] turn_q, turn_d;  // entry that goes first
+  logic [1:0] err_pick;
+  logic       err_send;
+  logic       grant_moves;  // granted slot's entry goes to the gone entry
 
+  assign late_pend = late_long_q | late_excess_q;
+
+  // ENTRY SENT
+  always_comb begin
+    err_pick = turn_q;
+    for (int k = 2; k >= 0; k--) begin
+      logic [2:0] entry;
+      entry = 3'(turn_q) + 3'(k);
+      if (entry >= 3'd3) begin
+        entry = entry - 3'd3;
+      end
+      if (late_pend[entry[1:0]]) begin
+        err_pick = entry[1:0];
+      end
+    end
+  end
+
+  assign err_send = late_pend[err_pick];
+  assign turn_d = !err_send ? turn_q : err_pick == GONE ? 2'd0 : err_pick + 2'd1;
+  assign grant_moves = grant_request && late_pend[{1'b0, frame_slot_i}] &&
+      !(err_send && err_pick == {1'b0, frame_slot_i});
+
+  // ENTRY UPDATE
   always_comb begin
     late_long_d   = late_long_q;
     late_excess_d = late_excess_q;
-    err_pick      = late_long_q[0] || late_excess_q[0] ? 1'b0 : 1'b1;
-    if (late_long_q[err_pick] || late_excess_q[err_pick]) begin
+    if (err_send) begin
       late_long_d[err_pick]   = 1'b0;
       late_excess_d[err_pick] = 1'b0;
     end
+
+    if (grant_request) begin
+      late_long_d[GONE] = late_long_d[GONE] | late_long_d[{1'b0, frame_slot_i}];
+      late_excess_d[GONE] = late_excess_d[GONE] | late_excess_d[{1'b0, frame_slot_i}];
+      late_long_d[{1'b0, frame_slot_i}] = 1'b0;
+      late_excess_d[{1'b0, frame_slot_i}] = 1'b0;
+    end
+
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_stray_done_i[p]) begin
-        late_long_d[port_slot_i[p]] = 1'b1;
+        late_long_d[gone[p] ? GONE : {1'b0, port_slot_i[p]}] = 1'b1;
       end
       if (port_excess_i[p]) begin
-        late_excess_d[port_slot_i[p]] = 1'b1;
+        late_excess_d[gone[p] ? GONE : {1'b0, port_slot_i[p]}] = 1'b1;
       end
     end
   end
@@ -493,11 +556,13 @@ module sgr_ingress_frame
       excess_chirps_q <= '0;
       late_long_q     <= '0;
       late_excess_q   <= '0;
+      turn_q          <= '0;
     end else begin
       dropped_beats_q <= dropped_beats_q + 32'($countones(port_stray_i));
       excess_chirps_q <= excess_chirps_q + 32'($countones(port_excess_i));
       late_long_q     <= late_long_d;
       late_excess_q   <= late_excess_d;
+      turn_q          <= turn_d;
     end
   end
 
@@ -507,10 +572,11 @@ module sgr_ingress_frame
     err_flags_o.excess_chirps = late_excess_q[err_pick];
   end
 
-  assign err_valid_o     = late_long_q[err_pick] || late_excess_q[err_pick];
-  assign err_slot_o      = err_pick;
-  assign dropped_beats_o = dropped_beats_q;
-  assign excess_chirps_o = excess_chirps_q;
+  assign err_valid_o       = err_send;
+  assign err_slot_o        = err_pick[0];
+  assign err_status_only_o = err_send && err_pick == GONE;
+  assign dropped_beats_o   = dropped_beats_q;
+  assign excess_chirps_o   = excess_chirps_q;
 
   // CHECKS
   `SGR_ASSERT(one_end_per_cycle, end_now != 2'b11)
@@ -521,5 +587,11 @@ module sgr_ingress_frame
   `SGR_COVER(start_abort_seen, start_abort_now != '0)
   `SGR_COVER(both_reasons_seen, (start_abort_now & overflow_now & rec_live) != '0)
   `SGR_ASSERT(abort_has_reason, frame_abort_o |-> frame_abort_reason_o != '0)
+  `SGR_ASSERT(turn_in_range, turn_q != 2'd3)
+  `SGR_ASSERT(status_only_from_gone_entry, err_status_only_o |-> late_pend[GONE])
+  `SGR_ASSERT(no_entry_into_granted_slot, grant_request |-> (port_enter_i & enter_granted_o & gone_set) == '0)
+  `SGR_COVER(gone_flag_seen, ((port_stray_done_i | port_excess_i) & gone) != '0)
+  `SGR_COVER(entry_moved_at_grant, grant_moves)
+  `SGR_COVER(all_entries_waiting, late_pend == 3'b111)
 
 endmodule
