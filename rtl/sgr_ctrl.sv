@@ -59,6 +59,7 @@ module sgr_ctrl
   input logic [NUM_ERR_SOURCES-1:0] err_valid_i,
   input logic [NUM_ERR_SOURCES-1:0] err_slot_i,
   input err_flags_t [NUM_ERR_SOURCES-1:0] err_flags_i,
+  input logic [NUM_ERR_SOURCES-1:0] err_status_only_i,  // ERR_STATUS only, not the slot's flags
   input logic list_overflow_i,
   // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
   output ecc_inject_t [NUM_ECC_MEMS-1:0] ecc_inject_o,
@@ -407,6 +408,7 @@ module sgr_ctrl
     .err_valid_i       (err_valid_i),
     .err_slot_i        (err_slot_i),
     .err_flags_i       (err_flags_i),
+    .err_status_only_i (err_status_only_i),
     .slot_state_o      (slot_state),
     .ctx_o             (ctx_o),
     .slot_err_o        (slot_err_o),

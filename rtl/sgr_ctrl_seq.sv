@@ -49,6 +49,7 @@ module sgr_ctrl_seq
   input logic [NUM_ERR_SOURCES-1:0] err_valid_i,
   input logic [NUM_ERR_SOURCES-1:0] err_slot_i,
   input err_flags_t [NUM_ERR_SOURCES-1:0] err_flags_i,
+  input logic [NUM_ERR_SOURCES-1:0] err_status_only_i,  // frame has lost the slot
   // SLOTS
   output slot_state_e [1:0] slot_state_o,
   output frame_ctx_t [1:0] ctx_o,
@@ -184,12 +185,14 @@ module sgr_ctrl_seq
   assign dop_frame_slot_o  = candidate;
 
   // ERROR FLAGS PER SLOT
+  // A status-only event belongs to a frame that no longer holds the slot, so
+  // it sets ERR_STATUS alone and stays out of the flags of the slot's frame.
   err_flags_t [1:0] err_set;
 
   always_comb begin
     err_set = '0;
     for (int u = 0; u < NUM_UNITS; u++) begin
-      if (err_valid_i[u]) begin
+      if (err_valid_i[u] && !err_status_only_i[u]) begin
         err_set[err_slot_i[u]] = err_set[err_slot_i[u]] | err_flags_i[u];
       end
     end

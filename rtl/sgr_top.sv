@@ -132,6 +132,10 @@ module sgr_top
   logic          [NUM_ERR_SOURCES-1:0]            err_valid;
   logic          [NUM_ERR_SOURCES-1:0]            err_slot;
   err_flags_t    [NUM_ERR_SOURCES-1:0]            err_flags;
+  logic          [NUM_ERR_SOURCES-1:0]            err_status_only;
+
+  // Cube writer, Doppler and angle report only while their frame holds its slot
+  assign err_status_only[2:0] = '0;
 
   // ECC OF THE CHIRP, TILE AND PLANE MEMORIES
   ecc_inject_t   [   NUM_ECC_MEMS-1:0]            ecc_inject;
@@ -239,6 +243,7 @@ module sgr_top
     .err_valid_o         (err_valid[3]),
     .err_slot_o          (err_slot[3]),
     .err_flags_o         (err_flags[3]),
+    .err_status_only_o   (err_status_only[3]),
     .busy_o              (ingress_busy),
     .ecc_inject_i        (ecc_inject[ECC_CHIRP]),
     .ecc_event_o         (ecc_event[ECC_CHIRP])
@@ -537,6 +542,7 @@ module sgr_top
     .err_valid_i         (err_valid),
     .err_slot_i          (err_slot),
     .err_flags_i         (err_flags),
+    .err_status_only_i   (err_status_only),
     .list_overflow_i     (list_overflow),
     .ecc_inject_o        (ecc_inject),
     .ecc_event_i         (ecc_event),

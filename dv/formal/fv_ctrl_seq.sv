@@ -31,7 +31,8 @@ module fv_ctrl_seq
   input logic                   hdr_done_slot_i,
   input logic       [      2:0] err_valid_i,
   input logic       [      2:0] err_slot_i,
-  input err_flags_t [      2:0] err_flags_i
+  input err_flags_t [      2:0] err_flags_i,
+  input logic       [      2:0] err_status_only_i
 );
 
   logic                                 frame_grant_next;
@@ -93,6 +94,7 @@ module fv_ctrl_seq
     .err_valid_i       (err_valid_i),
     .err_slot_i        (err_slot_i),
     .err_flags_i       (err_flags_i),
+    .err_status_only_i (err_status_only_i),
     .slot_state_o      (slot_state),
     .ctx_o             (ctx),
     .slot_err_o        (slot_err),
