@@ -26,7 +26,7 @@ set registered_inputs(sgr_cfar) {
   rst_ni ctx_i pow_i[34] pow_i[35] pow_i[36] pow_i[37] pow_i[38] pow_i[39] pow_i[40] pow_i[41]
   det_ready_i
 }
-# sgr_ctrl: 1173 registered outputs, 143 logic, 1229 registered inputs, 16 logic
+# sgr_ctrl: 1173 registered outputs, 143 logic, 1232 registered inputs, 17 logic
 set registered_outputs(sgr_ctrl) {
   frame_num_o frame_prof_o ctx_o slot_err_o slot_sat_o slot_runs_o wm_o ring_base_o ring_size_o
   ring_rd_ptr_o
@@ -46,10 +46,11 @@ set registered_inputs(sgr_ctrl) {
   err_flags_i[42] err_flags_i[43] err_flags_i[44] err_flags_i[45] err_flags_i[46] err_flags_i[47]
   err_flags_i[48] err_flags_i[50] err_flags_i[51] err_flags_i[52] err_flags_i[53] err_flags_i[54]
   err_flags_i[55] err_flags_i[57] err_flags_i[58] err_flags_i[59] err_flags_i[60] err_flags_i[61]
-  err_flags_i[62] err_flags_i[63] ecc_event_i repair_count_valid_i repair_count_i ring_wr_ptr_i
-  mem_err_valid_i mem_err_write_i mem_err_client_i mem_err_resp_i mem_err_addr_i mem_stat_beats_i
-  mem_stat_bursts_i mem_stat_active_i sat_count_i dropped_beats_i excess_chirps_i rwin_addr_i
-  dwin_bank_i dwin_addr_i cal_rd_en_i cal_addr_i map_rd_en_i map_addr_i
+  err_flags_i[62] err_flags_i[63] err_status_only_i[0] err_status_only_i[1] err_status_only_i[2]
+  ecc_event_i repair_count_valid_i repair_count_i ring_wr_ptr_i mem_err_valid_i mem_err_write_i
+  mem_err_client_i mem_err_resp_i mem_err_addr_i mem_stat_beats_i mem_stat_bursts_i
+  mem_stat_active_i sat_count_i dropped_beats_i excess_chirps_i rwin_addr_i dwin_bank_i dwin_addr_i
+  cal_rd_en_i cal_addr_i map_rd_en_i map_addr_i
 }
 # sgr_cube_writer: 96 registered outputs, 289 logic, 829 registered inputs, 22 logic
 set registered_outputs(sgr_cube_writer) {
@@ -75,7 +76,7 @@ set registered_outputs(sgr_doppler) {
 set registered_inputs(sgr_doppler) {
   rst_ni ctx_i wr_req_ready_i wr_done_i wr_err_i rd_req_ready_i rd_resp_valid_i rd_resp_i
 }
-# sgr_ingress: 434 registered outputs, 251 logic, 255 registered inputs, 21 logic
+# sgr_ingress: 434 registered outputs, 252 logic, 255 registered inputs, 21 logic
 set registered_outputs(sgr_ingress) {
   frame_start_o frame_abort_o frame_abort_slot_o frame_abort_num_o frame_abort_reason_o
   frame_abort_flags_o frame_end_o frame_end_slot_o frame_end_sat_o sat_count_o dropped_beats_o
