@@ -346,6 +346,80 @@ task automatic test_errors();
   write_ok(IRQ_STATUS, '1);
 endtask
 
+// STATUS-ONLY FRAME ERRORS
+// An event marked status-only sets its ERR_STATUS bit and leaves the flags of
+// the frame in its slot alone, while an unmarked one sets both.
+task automatic unit_event(int unit, bit slot, err_flags_t flags, bit status_only);
+  next_cycle();
+  err_valid[unit]       = 1'b1;
+  err_slot[unit]        = slot;
+  err_flags[unit]       = flags;
+  err_status_only[unit] = status_only;
+  next_cycle();
+  err_valid       = '0;
+  err_flags       = '0;
+  err_status_only = '0;
+endtask
+
+task automatic test_status_only();
+  bit          granted;
+  bit          slot;
+  logic [15:0] number;
+  profile_t    prof;
+  err_flags_t  long_flag;
+  err_flags_t  excess_flag;
+  err_flags_t  slot_flag;
+
+  long_flag   = '0;
+  long_flag.chirp_long = 1'b1;
+  excess_flag = '0;
+  excess_flag.excess_chirps = 1'b1;
+  slot_flag   = '0;
+  slot_flag.slot_error = 1'b1;
+
+  reset_dut();
+  configure(make_profile(7, 5), make_regions());
+  pulse_start(granted, slot, number, prof);
+  check(granted, "status-only: frame not granted");
+
+  for (int u = 0; u < NUM_ERR_SOURCES; u++) begin
+    string what;
+    what = $sformatf("unit %0d", u);
+    write_ok(ERR_STATUS, '1);
+    unit_event(u, slot, long_flag, 1'b1);
+    sample();
+    check_eq(slot_err[slot], '0, {what, ": slot flags after a status-only event"});
+    read_expect(ERR_STATUS, 32'(long_flag));
+
+    unit_event(u, slot, excess_flag, 1'b0);
+    sample();
+    check_eq(slot_err[slot], excess_flag, {what, ": slot flags after a normal event"});
+    read_expect(ERR_STATUS, 32'(long_flag | excess_flag));
+    drain_slot(slot);
+    pulse_start(granted, slot, number, prof);
+    check(granted, {what, ": next frame not granted"});
+    check_eq(slot_err[slot], '0, {what, ": slot flags of the next frame"});
+  end
+
+  // Ingress status-only and cube writer normal in one cycle, into one slot
+  write_ok(ERR_STATUS, '1);
+  next_cycle();
+  err_valid          = 4'b1001;
+  err_slot           = {4{slot}};
+  err_flags[3]       = long_flag | excess_flag;
+  err_flags[0]       = slot_flag;
+  err_status_only[3] = 1'b1;
+  next_cycle();
+  err_valid       = '0;
+  err_flags       = '0;
+  err_status_only = '0;
+  sample();
+  check_eq(slot_err[slot], slot_flag, "slot flags after a mixed cycle");
+  read_expect(ERR_STATUS, 32'(long_flag | excess_flag | slot_flag));
+  check_eq(slot_err[!slot], '0, "flags of the other slot");
+  drain_slot(slot);
+endtask
+
 // ECC REGISTERS
 function automatic logic [15:0] ecc_reg(int m, int word);
   return 16'h0A0 + 16'(16 * m + 4 * word);

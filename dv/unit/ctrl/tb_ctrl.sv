@@ -157,6 +157,7 @@ module tb_ctrl;
   logic [NUM_ERR_SOURCES-1:0]          err_valid = '0;
   logic [NUM_ERR_SOURCES-1:0]          err_slot = '0;
   err_flags_t [NUM_ERR_SOURCES-1:0]    err_flags = '0;
+  logic [NUM_ERR_SOURCES-1:0]          err_status_only = '0;
   logic                                list_overflow = 1'b0;
   ecc_inject_t [NUM_ECC_MEMS-1:0]      ecc_inject;
   ecc_event_t [NUM_ECC_MEMS-1:0]       ecc_event = '0;
@@ -247,6 +248,7 @@ module tb_ctrl;
     .err_valid_i       (err_valid),
     .err_slot_i        (err_slot),
     .err_flags_i       (err_flags),
+    .err_status_only_i (err_status_only),
     .list_overflow_i   (list_overflow),
     .ecc_inject_o      (ecc_inject),
     .ecc_event_i       (ecc_event),
@@ -689,6 +691,7 @@ module tb_ctrl;
       "table_share": test_table_share();
       "regmap":      test_regmap();
       "errors":      test_errors();
+      "status_only": test_status_only();
       "ecc":         test_ecc();
       "counters":    test_counters();
       "compress":    test_compress();

@@ -43,6 +43,10 @@ module tb_ingress;
   pair_beat_t                                  beat;
   logic       [   NUM_RX-1:0][           15:0] sat_count;
   logic                                        busy;
+  logic                                        err_valid;
+  logic                                        err_slot;
+  err_flags_t                                  err_flags;
+  logic                                        err_status_only;
   ecc_inject_t                                 ecc_inject;
   ecc_event_t                                  ecc_event;
 
@@ -72,6 +76,10 @@ module tb_ingress;
     .beat_ready_i      (beat_ready),
     .beat_o            (beat),
     .sat_count_o       (sat_count),
+    .err_valid_o       (err_valid),
+    .err_slot_o        (err_slot),
+    .err_flags_o       (err_flags),
+    .err_status_only_o (err_status_only),
     .busy_o            (busy),
     .ecc_inject_i      (ecc_inject),
     .ecc_event_o       (ecc_event)
@@ -596,7 +604,8 @@ module tb_ingress;
             model_close(p, 1'b1);
           end
         end else if (mports[p].state == 1 || (mports[p].state == 2 && !mports[p].excess)) begin
-          mframes[mports[p].frame].long_flag = 1'b1;
+          // After the port's last chirp the flag reaches no chirp of the frame
+          if (mports[p].state == 1) mframes[mports[p].frame].long_flag = 1'b1;
           raise(mports[p].frame, 1);
         end
       end
@@ -1001,6 +1010,85 @@ module tb_ingress;
       end
     end
   end
+
+  // LATE FLAGS AT CONTROL
+  // The slot flags that control keeps from ingress events, cleared by the
+  // grant of the slot. A frame that leaves its slot may carry only late flags
+  // that the model gives to it.
+  err_flags_t late_slot_flags[2];
+  int late_slot_num[2] = '{-1, -1};
+  int status_only_long = 0;
+  int status_only_excess = 0;
+  int slot_events = 0;
+  int entries_moved = 0;
+  int entry_wait[3] = '{0, 0, 0};
+  int entry_wait_max = 0;
+
+  function automatic err_flags_t model_flags_of(int num);
+    foreach (mframes[f]) begin
+      if (mframes[f].num == num) return mframes[f].stream_flags;
+    end
+    return '0;
+  endfunction
+
+  task automatic check_slot_flags(int s, err_flags_t flags);
+    err_flags_t late;
+    err_flags_t want;
+    if (late_slot_num[s] < 0) return;
+    late = '0;
+    late.chirp_long = flags.chirp_long;
+    late.excess_chirps = flags.excess_chirps;
+    want = model_flags_of(late_slot_num[s]);
+    if ((late & ~want) != '0) begin
+      fail($sformatf("frame %0d in slot %0d takes late flags %h, its own are %h",
+                     late_slot_num[s], s, late, want));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_slot_flags = '{default: '0};
+      late_slot_num   = '{-1, -1};
+    end else begin
+      if (err_valid && err_status_only) begin
+        status_only_long += int'(err_flags.chirp_long);
+        status_only_excess += int'(err_flags.excess_chirps);
+      end else if (err_valid) begin
+        late_slot_flags[err_slot] |= err_flags;
+        slot_events++;
+      end
+      if (err_status_only && !err_valid) fail("status-only without an event");
+      if (frame_start && frame_grant) begin
+        check_slot_flags(int'(frame_slot), late_slot_flags[frame_slot]);
+        late_slot_flags[frame_slot] = '0;
+        late_slot_num[frame_slot] = int'(frame_num);
+      end
+    end
+  end
+
+  // Entries of slot 0, slot 1 and lost slots, taken in turn
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [2:0] pending;
+      int sent;
+      pending = 3'(u_dut.u_frame.late_pend);
+      sent = !err_valid ? -1 : err_status_only ? 2 : int'(err_slot);
+      entries_moved += int'(u_dut.u_frame.grant_moves);
+      for (int e = 0; e < 3; e++) begin
+        entry_wait[e] = (pending[e] && sent != e) ? entry_wait[e] + 1 : 0;
+        if (entry_wait[e] > entry_wait_max) entry_wait_max = entry_wait[e];
+        if (entry_wait[e] == 3) fail($sformatf("late flag entry %0d waits a third cycle", e));
+      end
+    end
+  end
+
+  task automatic check_late();
+    for (int s = 0; s < 2; s++) check_slot_flags(s, late_slot_flags[s]);
+    $display("late flags: %0d slot events, %0d status-only chirp_long, %0d excess_chirps",
+             slot_events, status_only_long, status_only_excess);
+    $display("late flags: %0d entries moved at a grant, longest wait %0d cycles", entries_moved,
+             entry_wait_max);
+  endtask
 
   task automatic check_frames();
     if (got_ends.size() != expected_ends.size()) begin
@@ -1536,6 +1624,103 @@ module tb_ingress;
     drive_all();
   endtask
 
+  // Late flags of a frame whose slot is granted again. Part one: frame F
+  // completes in slot 0, the leading ports start H in slot 0, and the last
+  // port sends a stray beat and an excess chirp for F before it joins H 60
+  // cycles later. The next frame start aborts H, whose stream flags must not
+  // hold them. Part two: X takes slot 0 and Y slot 1 while the last port
+  // trails in X, and never enters Y, so port 0 stops after one chirp of Y and
+  // aborts it with Z's frame start. The last port streams stray beats for X
+  // into Z's grant of slot 0, so its entry is pending at the grant, while
+  // port 2 adds flags of Y.
+  task automatic put_stray(int p);
+    port_items[p].push_back(beat_item(p, data_frame, 0, 0, 1'b0, 1'b0, 0, 1'b0));
+  endtask
+
+  task automatic put_idle_to(int p, int position);
+    if (port_items[p].size() > position) $fatal(1, "TEST FAILED port %0d past item %0d", p, position);
+    put_idle(p, position - port_items[p].size());
+  endtask
+
+  task automatic run_late();
+    int n;
+    int last;
+    int start;
+    n = n_default;
+    period = n * NUM_RX + 64;
+    last = NUM_PORTS - 1;
+    if (NUM_PORTS < 3) $fatal(1, "TEST FAILED the late flag scenario needs three ports");
+
+    // F, then H with the last port 60 items behind
+    requests.push_back(ddm_req(7, 1));
+    put_frame(ddm_plan(1, n), period);
+    put_gap(period);
+    requests.push_back(ddm_req(7, 2));
+    start = port_items[0].size();
+    for (int p = 0; p < last; p++) begin
+      for (int c = 0; c < 2; c++) put_chirp(p, data_frame, c, c == 0, normal_shape(n), period, 1);
+    end
+    put_idle_to(last, start + 12);
+    put_stray(last);
+    put_idle_to(last, start + 20);
+    port_items[last].push_back(beat_item(last, data_frame, 0, 0, 1'b0, 1'b1, 0, 1'b0));
+    put_stray(last);
+    put_idle_to(last, start + 60);
+    for (int c = 0; c < 2; c++) put_chirp(last, data_frame, c, c == 0, normal_shape(n), period, 1);
+    data_frame++;
+
+    // J aborts H after two of its four chirps
+    requests.push_back(ddm_req(7, 1));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < 2; c++) put_chirp(p, data_frame, c, c == 0, normal_shape(n), period, 1);
+    end
+    data_frame++;
+    align_ports();
+    put_gap(period);
+
+    // X in slot 0, with the last port 100 items behind, so that Y takes slot 1
+    requests.push_back(ddm_req(7, 1));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p == last) put_idle(p, 100);
+      put_chirp(p, data_frame, 0, 1'b1, normal_shape(n), period, 1);
+      put_chirp(p, data_frame, 1, 1'b0, normal_shape(n), n, 1);
+    end
+    data_frame++;
+    requests.push_back(ddm_req(7, 1));
+    for (int p = 0; p < last; p++) begin
+      for (int c = 0; c < (p == 0 ? 1 : 2); c++) begin
+        put_chirp(p, data_frame, c, c == 0, normal_shape(n), period, 1);
+      end
+    end
+    data_frame++;
+
+    // Z in slot 0 at item start, where port 0 aborts Y
+    start = 0;
+    for (int p = 0; p < last; p++) begin
+      if (port_items[p].size() > start) start = port_items[p].size();
+    end
+    start += 20;
+    put_idle_to(last - 1, start - 4);
+    put_stray(last - 1);
+    put_idle(last - 1, 1);
+    put_stray(last - 1);
+    put_idle_to(last, start - 10);
+    repeat (16) put_stray(last);
+    put_idle_to(last, start + 10);
+    port_items[last].push_back(beat_item(last, data_frame, 0, 0, 1'b0, 1'b1, 0, 1'b0));
+    put_stray(last);
+    put_idle_to(last, start + 40);
+    requests.push_back(ddm_req(7, 1));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_idle_to(p, p == last ? start + 40 : start);
+      for (int c = 0; c < 2; c++) put_chirp(p, data_frame, c, c == 0, normal_shape(n), period, 1);
+    end
+    data_frame++;
+    align_ports();
+    put_gap(period);
+    drive_all();
+  endtask
+
   // Random single and double errors, and continuous runs, written into
   // chirps that pause on every port while the injection is armed or disarmed
   localparam int unsigned ECC_GAP = 14;
@@ -1650,6 +1835,7 @@ module tb_ingress;
       "rate": run_rate();
       "ddm": run_ddm();
       "ddm_ports": run_ddm_ports();
+      "late": run_late();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 
@@ -1657,6 +1843,13 @@ module tb_ingress;
     repeat (6 * period) @(posedge clk);
     check_frames();
     check_ecc();
+    check_late();
+    if (scenario == "late") begin
+      if (status_only_long < 2 || status_only_excess < 2) begin
+        fail("late flags of frames without their slot were not all sent as status-only");
+      end
+      if (entries_moved == 0) fail("no slot entry was pending at its grant");
+    end
     $display("longest chirp read out in %0d cycles", chirp_span_max);
     if (scenario == "rate" && chirp_span_max != longint'(NUM_PAIRS << 9)) begin
       fail($sformatf("chirp read out in %0d cycles, expected %0d", chirp_span_max, NUM_PAIRS << 9));
