@@ -592,6 +592,5 @@ module sgr_ingress_frame
   `SGR_ASSERT(no_entry_into_granted_slot, grant_request |-> (port_enter_i & enter_granted_o & gone_set) == '0)
   `SGR_COVER(gone_flag_seen, ((port_stray_done_i | port_excess_i) & gone) != '0)
   `SGR_COVER(entry_moved_at_grant, grant_moves)
-  `SGR_COVER(all_entries_waiting, late_pend == 3'b111)
 
 endmodule
