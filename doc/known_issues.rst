@@ -91,7 +91,6 @@ Weaknesses found by review or reading
 - A DDM band of 16 cannot be written in the 4-bit ``tx_band`` field, so the rule that every band lies below ``M`` is tested at ``M`` = 4 and 8 only.
 - The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``). Errors in second-port writes are injected only in the plane-buffer unit testbench, and no DDM test of the Doppler engine or of the block injects into the plane buffers.
 - The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. They are timed only by the pre-placement estimates of ``make floorplan``, which all meet 360 MHz (README). The band powers grew the angle engine from 179,158 to 254,372 cells.
-- Ingress flags that come after a port has completed its frame (an excess chirp, a stray beat) carry only the slot number. Found by reading and not tested: a port that stays done for frame F while the other ports move on and never sees a frame start would put its late flags onto whichever frame is granted F's slot next.
 - The unit port split times one net through logic in ``sgr_top``: the list-overflow signal into control is an AND of handshake signals of the detection list and the angle engine. It is counted as a logic output (0.5 T), so the AND gate's own delay lies outside both units' budgets.
 - Control's ``PSLVERR`` depends on three unit inputs from logic outputs of other units in the same cycle: ingress's early frame request ``frame_start_next`` through the table lock, and ingress's ``busy_o`` and the memory port's ``idle_o`` through the region-write check. With 0.5 T at each end the first missed by 104.0 ps after clock-tree synthesis in control's layout. Each is shallow logic of its sender's own flops, so the SDC gives these three nets 0.3 T in the sender and 0.7 T in control. That list is written by hand in the SDC, not generated from the RTL like the registered ports, so a change that puts an input or deeper logic into one of these cones is caught only by the sender's own timing: the memory port's layout meets ``idle_o`` at +273.5 ps (its worst path), and ``make floorplan UNITS=sgr_ingress`` gives ``busy_o`` +680.6 ps and ``frame_start_next_o`` +563.7 ps before placement, with the unit's worst path at +384.2 ps.
 - The point-cloud writer takes records through an input register, so each record is accepted one cycle later than before. Its rate of one record every three cycles is unchanged.
