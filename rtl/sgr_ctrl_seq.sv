@@ -319,5 +319,6 @@ module sgr_ctrl_seq
 
   `SGR_COVER(grant_while_draining, frame_grant_o && draining[!frame_slot_o])
   `SGR_COVER(both_back, in_back == 2'b11)
+  `SGR_COVER(status_only_event, (err_valid_i & err_status_only_i) != '0)
 
 endmodule
