@@ -153,6 +153,7 @@ module sgr_ingress
   logic [NUM_PORTS-1:0] port_overflow;
   logic [NUM_PORTS-1:0] port_overflow_slot;
   logic [NUM_PORTS-1:0] port_slot;
+  logic [NUM_PORTS-1:0] port_gone;  // still with a frame whose slot was granted again
   logic [NUM_PORTS-1:0] port_half;
   logic [NUM_PORTS-1:0] port_stray;
   logic [NUM_PORTS-1:0] port_stray_done;
@@ -238,7 +239,8 @@ module sgr_ingress
     .err_valid_o         (err_valid_o),
     .err_slot_o          (err_slot_o),
     .err_flags_o         (err_flags_o),
-    .err_status_only_o   (err_status_only_o)
+    .err_status_only_o   (err_status_only_o),
+    .port_gone_o         (port_gone)
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -259,6 +261,7 @@ module sgr_ingress
       .rec_ddm_i       (rec_ddm),
       .rec_timeout_i   (rec_timeout),
       .abort_i         (abort_now),
+      .gone_i          (port_gone[p]),
       .bank_free_i     (bank_free[p]),
       .bank_busy_i     (bank_busy[p]),
       .write_o         (port_write[p]),

@@ -65,7 +65,9 @@ module sgr_ingress_frame
   output logic err_valid_o,
   output logic err_slot_o,
   output err_flags_t err_flags_o,
-  output logic err_status_only_o  // frame no longer holds err_slot_o
+  output logic err_status_only_o,  // frame no longer holds err_slot_o
+  // PORTS STILL WITH A FRAME THAT HAS LOST ITS SLOT
+  output logic [NUM_PORTS-1:0] port_gone_o
 );
 
   localparam int unsigned SAT_W = 28;  // exact per-port count of one frame
@@ -240,6 +242,7 @@ module sgr_ingress_frame
   assign held_slot = (port_enter_i & enter_slot_o) | (~port_enter_i & port_slot_i);
   assign gone_set = grant_request ? ~(held_slot ^ {NUM_PORTS{frame_slot_i}}) : '0;
   assign gone = gone_q | gone_set;
+  assign port_gone_o = gone_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

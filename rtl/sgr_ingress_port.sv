@@ -23,6 +23,7 @@ module sgr_ingress_port
   input logic [1:0] rec_ddm_i,  // one chirp per loop, all in slot 0
   input logic [1:0][15:0] rec_timeout_i,
   input logic [1:0] abort_i,  // slot aborted in this cycle
+  input logic gone_i,  // the port's frame has lost its slot to a later frame
   // BANKS OF THIS PORT
   input logic [1:0] bank_free_i,  // can take a new chirp
   input logic [1:0] bank_busy_i,  // not yet released
@@ -105,7 +106,9 @@ module sgr_ingress_port
   // is built from them.
   assign start_abort_o = beat_valid_i && beat_frame_i && state_q == PortActive &&
       !(open_q && chirp_q == last_chirp);
-  assign killed = state_q != PortWait && abort_i[slot_q];
+  // An abort names a slot. A port still with a frame whose slot was granted
+  // again is not in the aborted frame, and keeps counting its late beats.
+  assign killed = state_q != PortWait && !gone_i && abort_i[slot_q];
   assign frame_slot = beat_frame_i ? enter_slot_i : slot_q;
   assign frame_granted = beat_frame_i ? enter_granted_i : (state_q == PortActive);
   assign overflow_slot_o = frame_slot;
@@ -314,6 +317,8 @@ module sgr_ingress_port
 
   // CHECKS
   `SGR_ASSERT(open_only_when_active, open_q |-> state_q == PortActive)
+  `SGR_ASSERT(gone_only_when_done, gone_i |-> state_q != PortActive)
+  `SGR_COVER(abort_passes_gone_port, gone_i && state_q == PortDone && abort_i[slot_q])
   `SGR_ASSERT(count_below_n, open_q |-> count_q < n_beats)
   `SGR_ASSERT(write_into_owned_bank, write_o |-> bank_busy_i[write_half_o] || open_o)
   `SGR_ASSERT(open_into_free_bank, open_o |-> bank_free_i[open_half_o])
