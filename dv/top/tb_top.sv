@@ -272,6 +272,7 @@ module tb_top;
   int unsigned stream_stall_percent = 0;
   int unsigned stream_stall_max = 0;
   int unsigned port_skew           [NUM_PORTS];
+  bit          port_absent         [NUM_PORTS];  // sends nothing of the next frame command
   int unsigned fault_drop_tail     [NUM_PORTS] [int];
   bit          fault_drop_tlast    [NUM_PORTS] [int];
   int unsigned fault_slot          [NUM_PORTS] [int];
@@ -297,6 +298,10 @@ module tb_top;
       forever begin
         wait (frame_command > seen);
         seen = frame_command;
+        if (port_absent[p]) begin
+          ports_done++;
+          continue;
+        end
         u_xcvr.scene = scene;
         u_xcvr.beat_interval = beat_interval;
         u_xcvr.chirp_period = chirp_period;
@@ -1595,6 +1600,7 @@ module tb_top;
       "abort_inflight": run_abort_inflight();
       "late_flags": run_late_flags(1'b0);
       "late_flags_abort": run_late_flags(1'b1);
+      "late_flags_after_abort": run_late_flags_after_abort();
       default: run_feature_scenario(scenario);
     endcase
 

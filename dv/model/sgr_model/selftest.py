@@ -754,6 +754,24 @@ def check_ingress():
            "skewed ports across a frame boundary")
     expect(np.array_equal(out.frames[1].re, re), "second frame after skew")
 
+    # Port 0 starts frame 1 alone and aborts it with frame 2. Port 1 stays with frame 0 until it
+    # joins frame 2, so its stray beat and excess chirp still count and flag frame 0.
+    later = 10 ** 6 + 256
+    alone = [ingress.Beat(b.cycle + 10 ** 6, 0, b.user, b.last, b.data) for b in beats[:256] if b.port == 0]
+    stray = [ingress.Beat(later + 12, 1, 0, 0, 5), ingress.Beat(later + 20, 1, ingress.TUSER_CHIRP, 0, 5),
+             ingress.Beat(later + 21, 1, 0, 0, 5)]
+    joined = [ingress.Beat(b.cycle + later + (100 if b.port == 1 else 0), b.port, b.user, b.last, b.data)
+              for b in beats]
+    mixed = sorted(beats + alone + stray + joined, key=lambda b: (b.cycle, b.port))
+    out = ingress.frame_ingress(mixed, build, ingress.all_granted(profile))
+    expect([(f.number, f.status) for f in out.frames] == [(0, "complete"), (1, "aborted"), (2, "complete")],
+           "frame 1 aborted while port 1 is still with frame 0")
+    expect(out.dropped_beats == 1 and out.excess_chirps == 1, "late beats counted after the abort")
+    expect(out.frames[0].late_flags == [(later + 12, stages.error_mask("chirp_long")),
+                                        (later + 20, stages.error_mask("excess_chirps"))],
+           "late flags of frame 0 after the abort of frame 1")
+    expect(out.frames[2].errors == 0 and np.array_equal(out.frames[2].re, re), "frame after the late beats")
+
     # refused frame is dropped on every port
     answers = iter([(False, None, profile), (True, 0, profile)])
     twice = beats + [ingress.Beat(b.cycle + 10 ** 6, b.port, b.user, b.last, b.data) for b in beats]
