@@ -619,3 +619,41 @@ A granted frame must lock its table banks from the cycle after its first frame-s
      - low
      - The early decision takes the free slots of the beat's cycle less the slot of a grant in the same cycle, which the architecture states. The assertion ``grant_foretold`` and the sequencer proof check that every early decision equals the grant that follows.
      - ``ctrl_commit_at_beat`` with a second beat 1 to 3 cycles after the first, one slot held or both free, and the first frame aborted in half of the runs; the sequencer proof of ``make formal``.
+
+Ingress flags of a frame that has lost its slot
+-----------------------------------------------
+
+A port that has completed frame F stays with F until its own next frame-start beat, while the other ports may already have started frame H in F's slot. Ingress named its late flags (stray beats and excess chirp starts) by slot alone, so they went into H's header and H's abort report. Ingress now keeps a bit per port that marks its frame as gone from its slot, and control takes the marked events into ``ERR_STATUS`` alone. A reviewer who saw only the requirements and the architecture with this change worked a late flag one cycle before, in and after the grant cycle, a flag waiting while the other entries are sent, two grants of one slot while the port is still with F, a port whose frame-start beat meets the grant, a second request one cycle behind a grant, an abort of H around F's late flags, both slots busy, and reset. Fourteen cases came out right. Five findings were shown, and a read of every slot-named event in the RTL found one more fault, the last row.
+
+.. list-table:: Findings on late ingress flags
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - A port entering the granted frame in its old slot would have its bit set and cleared in one cycle, and the document did not say which wins, or which frame a flag raised with the frame-start beat belongs to.
+     - high
+     - The architecture states that the same slot is never granted in two consecutive cycles, so the entry cycle never sets the bit, that a port entering in the grant cycle is taken with the slot it enters, and that the bit marks only stray beats and excess chirp starts, which never come with a frame-start beat. Flags raised with a frame-start beat travel with their chirp, as before. The RTL asserts that no port enters a granted slot's new frame in the grant cycle.
+     - UNIT_ENTRY
+   * - A refused frame start left the port's frame and bit unstated, so its beats could have been read as late flags of F.
+     - medium
+     - The architecture states that a port that enters a refused frame, or waits after an abort, raises no flags until its next frame-start beat, because its beats are discarded. This was already the RTL's behaviour and did not change.
+     - UNIT_REFUSED
+   * - A chirp-buffer double error in a late chirp of an aborted frame, read after the slot was granted again, would flag the new frame.
+     - low
+     - No change. The error travels in the chirp's descriptor to the cube writer, which takes a range bin only when its frame is the frame of its slot and that frame is not aborted, as the architecture's front-end section states.
+     - No new test. The cube writer's live-frame check is tested by ``cube_writer_abort_reuse`` and ``abort_inflight_ddm``.
+   * - No cut-off was stated for the flags that reach a frame's header.
+     - low
+     - No change. The specification states that the header carries the flags that reached the frame before the header was formed, and that the point-cloud writer forms it once the frame is Doppler-complete and its last record has been taken.
+     - The top-level ``late_flags_slot_reuse_stray``, ``_excess`` and ``_both`` check that frame 0's header, formed before the late beats, carries none of them.
+   * - The grant-cycle rules depended on an unstated delay between ingress and control.
+     - low
+     - The architecture states that ingress's error events reach control in the cycle in which they leave ingress, with no register between, and that whatever ingress still holds for the slot in the grant cycle and does not send then leaves marked.
+     - Unit test ``ingress_late_flags_slot_reuse`` (an entry still waiting at a grant is moved to the marked entry), control unit test ``ctrl_status_only_event``. UNIT_GRANT
+   * - An abort names a slot. After the slot's grant to H, an abort of H also reset a port still with F, so its later stray beats and excess chirp starts were neither counted nor flagged.
+     - medium
+     - A port whose bit is set is not killed by an abort of its slot, and keeps counting and flagging F until its next frame start. The architecture and specification state this.
+     - Top-level ``late_flags_after_abort`` (fails before the fix with ``DROPPED_BEATS`` and ``EXCESS_CHIRPS`` at 0 and no flag in ``ERR_STATUS``). UNIT_ABORT
