@@ -328,7 +328,9 @@ def run_one(row, test=None, slot="slot0"):
     env = dict(os.environ, RTL_ROOT=str((tree / "rtl").relative_to(ROOT)),
                BUILD_ROOT=str((tree / "test").relative_to(ROOT)), BUILD_JOBS="1",
                TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", str(TIMEOUT)), STOP_ON_ERROR="1")
-    if os.environ.get("MUTANT_OPT") != "1":
+    # Top-level models built with the fast flags wrote an empty axi_writes.txt, which fails the
+    # checker on unmutated RTL, so they are built as the test step builds them.
+    if os.environ.get("MUTANT_OPT") != "1" and not test.startswith("dv/top/"):
         flags = LONG_FLAGS if test in LONG_TESTS else FAST_FLAGS
         env["SIM_FLAGS"] = (env.get("SIM_FLAGS", "") + " " + flags).strip()
     times = logs / "run.time"
