@@ -16,7 +16,7 @@ Targets missed or not measured
 
 - Timing after placement has not been measured on the whole block. ``make synth`` on the RTL before the region-check change (data pins only, before placement, ideal clocks) meets 360 MHz at the slow corner with no failing endpoint, worst +271.0 ps in the cube writer. An earlier run on the RTL before the commit-race and chirp-buffer fixes gave +199.6 ps. That figure leaves the reset synchronizer out of timing, because its output drives about 18,000 pins through one unbuffered inverter, whose slew of about 180 ns otherwise reached every path through a gate that also takes the reset as data: with it in, the earlier netlist showed -912.4 ps in the angle engine, -794.2 ps in the memory port and -702.0 ps in the Doppler engine (211 endpoints), all on paths from the memory port's read grant whose gate delays were set by that slew. The reset tree and the paths from it are timed only after placement buffers them, which no whole-block layout has done. The region-check change made after the synthesis adds about 200 flops to the control unit, whose ``make floorplan`` on the RTL with compression gives +760.0 ps at 23,930 cells.
 - Hold at the fast corner is -2.0 ps on 1,117 endpoints in the whole-block synthesis run, flops that drive macro data pins with ideal clocks. Layout hold repair is expected to fix them and has not been run on the whole block.
-- The SDC splits every net between two units into a sender's and a receiver's maximum delay that add up to the period, and the minimum delays of such a net meet at the clock edge of each unit's reference pin. Under it the detection list, memory port, control and point-cloud writer meet timing at both corners to the end of routing (README). Hold on a net between units in the assembled block then rests on the hold slack each of the two layouts keeps at its ports, at least 24.5 ps at BC in the four runs, because layout repair aims 30 ps past zero. That is the only allowance for skew between the clock trees of two units, which the unit layouts, each timed against its own tree, do not show. No whole-block layout has been run. The units below are not laid out under the split:
+- The SDC splits every net between two units into a sender's and a receiver's maximum delay that add up to the period, and the minimum delays of such a net meet at the clock edge of each unit's reference pin. Under it the detection list, memory port, control and point-cloud writer meet timing at both corners to the end of routing (README). Hold on a net between units in the assembled block then rests on the hold slack each of the two layouts keeps at its ports, at least 26.0 ps at BC in the four runs, because layout repair aims 30 ps past zero. That is the only allowance for skew between the clock trees of two units, which the unit layouts, each timed against its own tree, do not show. No whole-block layout has been run. The units below are not laid out under the split:
 
   - The cube writer misses timing after three layout runs, and is listed here with its best figures. On the RTL with the tile buffer's per-macro input and read-data registers (from commit f59c18d) and the SDC that gave every unit port 0.3 T and timed the inputs from a register clock pin (from commit 7e5e8dc; the runs' own commit was not recorded), with 55,915 cells after synthesis and 92 macros on an 815 x 815 um die), ``make pnr PNR_TOPS=sgr_cube_writer`` gives a worst setup path after placement of -316.3 ps with ideal clocks (TNS -17.3 ns), against -1,848.5 ps on the release 1.0 RTL. That path runs from a range FFT input through the shared tile address logic to the address register of one macro about half the die away, through a chain of placement buffers. Clock-tree synthesis then built a register tree 15 to 16 buffers deep over 10,464 sinks and a macro tree 10 to 11 deep. WC setup fell to -1,741.9 ps on 1,072 endpoints, worst at output ports (``wr_strb_o``, ``in_ready_o``), whose output delays are taken against an ideal capturing clock while the launching flops see the tree's latency, and timing repair reached -1,526.4 ps. Hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left at macro data pins (-1,505.6 ps before repair, on reset removal), and the run ended there with an error, before global routing. The stages took 33 min on five cores with a 4.2 GB peak in global placement. Detailed placement had first failed on one staging encoder flop that global placement left inside a staging macro, out of reach of the default search window, so the layout config lets the cube writer's detailed placement search 100 x 40 um. Both changes that these runs called for are now made and have not been laid out. The SDC times the outputs a unit drives into other units' flops, and its ``rst_ni``, from the unit's own clock pins as it times its inputs, and the tile address logic has a bank stage beside each bank behind registered range-bin and abort inputs. ``make floorplan UNITS=sgr_cube_writer`` on the final RTL under the unit port split gives +214.6 ps at 58,023 cells and 92 macros, with its worst path from ``wr_data_pop_i``, which still reaches the tile read enable through the queue credit in the same cycle. The layout is to run alone at the start of a session. The earlier runs on the release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and their detailed routing stopped for memory. The bank stages and per-macro registers have no reset, as the wrappers have none, so a write registered when reset comes still lands up to two cycles later, in a tile that reset has emptied, and a write to an unknown address can land in each of the first two clock edges after power-up.
   - Ingress, the range FFT, angle engine, CFAR, repair and the Doppler engine are past 40,000 cells and have no layout build.
@@ -92,7 +92,7 @@ Weaknesses found by review or reading
 - The Doppler engine proof takes the DDM mode free per slot only at ``M = 4`` (``L = 32``). Errors in second-port writes are injected only in the plane-buffer unit testbench, and no DDM test of the Doppler engine or of the block injects into the plane buffers.
 - The angle engine's band-power stage squares two 16-bit components and adds them in one cycle, the Doppler compute's reciprocal multiply and the second-port bank multiplexers are new, and the DDM profile check adds about 14 gate levels to control's check stage. They are timed only by the pre-placement estimates of ``make floorplan``, which all meet 360 MHz (README). The band powers grew the angle engine from 179,158 to 254,372 cells.
 - The unit port split times one net through logic in ``sgr_top``: the list-overflow signal into control is an AND of handshake signals of the detection list and the angle engine. It is counted as a logic output (0.5 T), so the AND gate's own delay lies outside both units' budgets.
-- Control's ``PSLVERR`` depends on three unit inputs from logic outputs of other units in the same cycle: ingress's early frame request ``frame_start_next`` through the table lock, and ingress's ``busy_o`` and the memory port's ``idle_o`` through the region-write check. With 0.5 T at each end the first missed by 104.0 ps after clock-tree synthesis in control's layout. Each is shallow logic of its sender's own flops, so the SDC gives these three nets 0.3 T in the sender and 0.7 T in control. That list is written by hand in the SDC, not generated from the RTL like the registered ports, so a change that puts an input or deeper logic into one of these cones is caught only by the sender's own timing: the memory port's layout meets ``idle_o`` at +273.5 ps (its worst path), and ``make floorplan UNITS=sgr_ingress`` gives ``busy_o`` +680.6 ps and ``frame_start_next_o`` +563.7 ps before placement, with the unit's worst path at +384.2 ps.
+- Control's ``PSLVERR`` depends on three unit inputs from logic outputs of other units in the same cycle: ingress's early frame request ``frame_start_next`` through the table lock, and ingress's ``busy_o`` and the memory port's ``idle_o`` through the region-write check. With 0.5 T at each end the first missed by 104.0 ps after clock-tree synthesis in control's layout. Each is shallow logic of its sender's own flops, so the SDC gives these three nets 0.3 T in the sender and 0.7 T in control. That list is written by hand in the SDC, not generated from the RTL like the registered ports, so a change that puts an input or deeper logic into one of these cones is caught only by the sender's own timing: the memory port's layout meets ``idle_o`` at +273.5 ps (its worst path), and ``make floorplan UNITS=sgr_ingress`` gives ``busy_o`` +661.0 ps and ``frame_start_next_o`` +563.7 ps before placement, with the unit's worst path at +384.2 ps.
 - The point-cloud writer takes records through an input register, so each record is accepted one cycle later than before. Its rate of one record every three cycles is unchanged.
 - The memory port takes every client request into a one-entry register, so AR and AW leave one cycle later than before. ``chirp_timing`` went from 83.5% to 83.4% plane-read and from 89.9% to 89.8% cube-write useful beats at worst.
 - The top-level testbench accepts cube W beats with ``WSTRB`` zero at any time, because it cannot tell from the ports alone which burst belongs to an aborted frame. A live frame's beat with zero strobes still fails the checker, which rebuilds every frame's cube from the beats that reached memory.

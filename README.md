@@ -115,12 +115,12 @@ Only figures that a make target measured are listed.
 | Doppler cube against the clean float64 chain with interfering chirps, reference model | closer with repair on | -58.8 dB on, -45.0 dB off | `make test` (dv/top/interference_repair.f) |
 | azimuth of a moving target with TDM-MIMO correction, reference model against float64 | within the expected error | 2,896 against 2,895.7 (1/256 bin); 3,041 uncorrected | `make test` (dv/top/tdm_moving_target.f) |
 | core clock on ASAP7, whole block, synthesized netlist before placement | 360 MHz | met on the RTL before the region-check change, with the unbuffered reset synchronizer left out of timing: worst setup +271.0 ps (cube writer, from `m_axi_wready_i`), no failing endpoint; hold -2.0 ps on 1,117 endpoints (flops driving macro data pins, ideal clocks); 906,140 cells, 717,291 um2, 272 macros; Yosys 2 h 18 min and 4.1 GB on four cores of a machine shared with other jobs, 3 h 1 min in all with the timing report | `make synth` |
-| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit that ran, no failing endpoint. With the unit port split of the SDC (a net between units takes 0.8 T at a sender output driven straight from a flop and 0.2 T at the receiver, three flags into control 0.3 T and 0.7 T, or 0.5 T at each end) on the final RTL, with control, memory port and ingress on the SDC of commit 76bfba8: control +363.6 ps (26,372 cells, from `hdr_done_i`), memory port +270.7 ps (24,162), point-cloud writer +126.2 ps (28,306), cube writer +214.6 ps (58,023 cells and 92 macros, from `wr_data_pop_i`), ingress +384.2 ps (54,038), detection list +432.0 ps (6,148), and the Doppler plane buffers +932.6 ps (43,050 cells and 72 macros); 2 to 19 min a unit on two cores beside other jobs. Under the split the memory port first missed by 354.7 ps, the point-cloud writer by 285.1 ps and control by 110.4 ps, on paths from a unit input to a unit output, which the RTL now cuts. Not run under the split: CFAR, angle engine, repair, range FFT and the Doppler parts other than the plane buffers. With 0.3 T on every port they gave, on the release 1.2 RTL, CFAR +721.1 ps (64,280), angle +461.3 ps (254,372), and the Doppler parts compute +1,014.1 ps (288,085), power +538.2 ps (26,066), writer +879.7 ps (25,300) and fill +1,037.9 ps (6,017), and on the release 1.0 RTL repair +711.6 ps and range FFT +799.4 ps. The whole Doppler engine +360.5 ps (368,882 cells, 90 macros, 31 min on two cores) on the RTL with compression, before the fill took compressed planes in pairs | `make floorplan` |
+| core clock on ASAP7, per unit, pre-placement estimate | 360 MHz | met by every unit that ran, no failing endpoint. With the unit port split of the SDC (a net between units takes 0.8 T at a sender output driven straight from a flop and 0.2 T at the receiver, three flags into control 0.3 T and 0.7 T, or 0.5 T at each end) on the final RTL, with control and memory port on the RTL and SDC of commit 76bfba8 and ingress on those of commit 37d59f3: control +363.6 ps (26,372 cells, from `hdr_done_i`), memory port +270.7 ps (24,162), point-cloud writer +126.2 ps (28,306), cube writer +214.6 ps (58,023 cells and 92 macros, from `wr_data_pop_i`), ingress +384.2 ps (54,885), detection list +432.0 ps (6,148), and the Doppler plane buffers +932.6 ps (43,050 cells and 72 macros); 2 to 19 min a unit on two cores beside other jobs. Under the split the memory port first missed by 354.7 ps, the point-cloud writer by 285.1 ps and control by 110.4 ps, on paths from a unit input to a unit output, which the RTL now cuts. Not run under the split: CFAR, angle engine, repair, range FFT and the Doppler parts other than the plane buffers. With 0.3 T on every port they gave, on the release 1.2 RTL, CFAR +721.1 ps (64,280), angle +461.3 ps (254,372), and the Doppler parts compute +1,014.1 ps (288,085), power +538.2 ps (26,066), writer +879.7 ps (25,300) and fill +1,037.9 ps (6,017), and on the release 1.0 RTL repair +711.6 ps and range FFT +799.4 ps. The whole Doppler engine +360.5 ps (368,882 cells, 90 macros, 31 min on two cores) on the RTL with compression, before the fill took compressed planes in pairs | `make floorplan` |
 | layout to the end of routing, detection list | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, 360 MHz | met with the unit port split, RTL and SDC of commit 76bfba8: routed with 0 DRC violations and extracted parasitics, WC setup +141.1 ps, WC hold +62.7 ps, BC setup +443.9 ps, BC hold +30.9 ps, no failing endpoint (TNS 0); 8,366 logic cells and 6 macros, 1,079.9 um2 of logic and 20,321.9 um2 of macros on a 230 x 230 um core, 40.4% utilization; 40.5 min of stages, 2,047 s wall on two cores beside other layouts, 8.4 GB peak in detailed routing | `make pnr PNR_TOPS=sgr_det_list` |
 | layout to the end of routing, point-cloud writer | as above | met with the unit port split, RTL and SDC of commit 76bfba8: routed with 0 DRC violations and extracted parasitics, WC setup +266.0 ps, WC hold +63.0 ps, BC setup +439.9 ps, BC hold +27.5 ps, no failing endpoint (TNS 0); 28,429 logic cells, 4,052.4 um2 on a 99 x 99 um core, 41.6% utilization; hold repair after clock-tree synthesis 482 buffers; 35.4 min of stages on four cores, 9.9 GB peak in detailed routing | `make pnr PNR_TOPS=sgr_pcloud` |
 | layout to the end of routing, memory port | as above | met with the unit port split, RTL and SDC of commit ac398dc (the later SDC change touches only ingress and control ports): routed with 0 DRC violations and extracted parasitics, WC setup +273.5 ps, WC hold +65.8 ps, BC setup +437.0 ps, BC hold +31.7 ps, no failing endpoint (TNS 0); 29,601 logic cells, 4,037.7 um2 on a 94 x 94 um core, 46.0% utilization; hold repair after clock-tree synthesis 3,144 buffers (6.0% of area); 36.1 min of stages, 2,278 s wall on four cores, 9.8 GB peak in detailed routing | `make pnr PNR_TOPS=sgr_mem_port` |
 | layout to the end of routing, cube writer | as above | missed after three runs (Known issues). Best, on the RTL of commit f59c18d with per-macro tile-buffer registers and the SDC of commit 7e5e8dc with 0.3 T on every port (55,915 cells after synthesis, 92 macros, 815 x 815 um die): after placement with ideal clocks WC setup -316.3 ps (TNS -17.3 ns; -1,848.5 ps on the release 1.0 RTL), after clock-tree synthesis -1,741.9 ps on 1,072 endpoints, worst at output ports, repaired to -1,526.4 ps; hold repair stopped at the flow's limit of 22,396 buffers with -693.4 ps left, so the run ended before global routing; 33 min of stages on five cores, 4.2 GB peak. The release 1.0 RTL reached global routing at WC setup -1,983.7 ps and hold -1,035.9 ps, and detailed routing stopped for memory | `make pnr PNR_TOPS=sgr_cube_writer` |
-| layout to the end of routing, control | as above | met with the unit port split, RTL and SDC of commit 76bfba8: routed with 0 DRC violations and extracted parasitics, WC setup +209.1 ps, WC hold +58.4 ps, BC setup +406.3 ps, BC hold +24.5 ps, no failing endpoint (TNS 0); 35,997 logic cells and 14 macros, 4,511.5 um2 of logic and 3,511.2 um2 of macros on a 135 x 135 um core, 44.1% utilization; hold repair after clock-tree synthesis 3,152 buffers (2.9% of area); 53.0 min of stages, 3,289 s wall on four cores, 13.0 GB peak in detailed routing | `make pnr PNR_TOPS=sgr_ctrl` |
+| layout to the end of routing, control | as above | met with the unit port split, RTL and SDC of commit 37d59f3: routed with 0 DRC violations and extracted parasitics, WC setup +113.5 ps, WC hold +48.4 ps, BC setup +426.9 ps, BC hold +26.0 ps, no failing endpoint (TNS 0); 35,541 logic cells and 14 macros, 4,468.8 um2 of logic and 3,511.2 um2 of macros on a 135 x 135 um core, 44.1% utilization; hold repair after clock-tree synthesis 2,805 buffers (2.6% of area); 48.0 min of stages, 2,991 s wall on four cores, 12.7 GB peak | `make pnr PNR_TOPS=sgr_ctrl` |
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
 | RTL line and branch coverage of the DDM code, and its DDM cover points | 90% of lines and branches in every unit that DDM changed, every cover point hit | met: 82 tests all passing (the DDM unit tests, every unit test of control and ingress, and the 25 top-level DDM tests but the two chirp-timing runs). Lines and branches: control 98.8% and 95.4%, ingress 97.9% and 90.3%, cube writer 98.7% and 94.3%, Doppler engine 97.7% and 96.0%, CFAR 100.0% and 99.8%, angle engine 99.6% and 99.1%, point-cloud writer 97.4% and 94.7%. 45 of 45 DDM cover points hit (every `M`, every `q*` at `M = 16`, a tie, the ambiguity flag, a disabled transmitter, the fold wrap in CFAR, DDM and TDM frames overlapping in control, Doppler engine, CFAR and angle engine). 37.7 min wall on two jobs of a shared machine, 3,319 CPU s | `make coverage_ddm` (`dv/coverage_ddm.txt`) |
