@@ -11,6 +11,11 @@ Features not built
 - The cube writer proofs take ``compress`` as a free input per slot, but the block staging is replaced by a stand-in that keeps only its valid, completion and tag pipeline. Which pairs make up a block, the staged data and the staging ECC are checked only in simulation. The Doppler engine and fill proofs likewise replace the block decoder by a stand-in that keeps its valid timing.
 - Velocity disambiguation across two interleaved chirp profiles is specified in the interface specification and designed in the architecture, both under Velocity disambiguation, and is not built. Its reference model, bit-true through every VD stage, and the float64 chain's VD path exist, with their self-tests in ``model_selftest`` and the VD profile's accuracy and two-target figures in ``model_figures_vd``. The RTL, the testbench's VD chirp timing and every RTL test of VD do not exist yet, and its four profile words are not yet in the register map or the register header.
 
+Failing tests
+-------------
+
+- ``ingress_gone_entries_at_grant`` and ``ingress_late_flag_stream`` fail on the saturation counts on the RTL of commit 37d59f3, while all their late-flag checks pass. In both, port 0 (and in the second also port 1) starts the next frame while the other ports still finish frame F, and completes it, one chirp, before F ends. F's ``frame_end_sat_o`` and ``sat_count_o`` then hold the next frame's counts for the channels of those ports and F's own counts for the others. In ``ingress_late_flag_stream`` ``ADC_SAT[0]`` to ``ADC_SAT[7]`` read 3, 3, 8, 3, 4, 4, 5 and 2, the next frame's counts, against F's 10, 9, 6, 8, 5, 6, 13 and 8, and the total is 98 against 131. The specification gives every frame its own counts. In ``ingress_skew`` the leading ports are still inside the next frame when the first one ends, and its counts are right.
+
 Targets missed or not measured
 ------------------------------
 

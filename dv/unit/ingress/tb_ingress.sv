@@ -42,6 +42,8 @@ module tb_ingress;
   logic                                        beat_ready;
   pair_beat_t                                  beat;
   logic       [   NUM_RX-1:0][           15:0] sat_count;
+  logic       [         31:0]                  dropped_beats;
+  logic       [         31:0]                  excess_chirps;
   logic                                        busy;
   logic                                        err_valid;
   logic                                        err_slot;
@@ -76,6 +78,8 @@ module tb_ingress;
     .beat_ready_i      (beat_ready),
     .beat_o            (beat),
     .sat_count_o       (sat_count),
+    .dropped_beats_o   (dropped_beats),
+    .excess_chirps_o   (excess_chirps),
     .err_valid_o       (err_valid),
     .err_slot_o        (err_slot),
     .err_flags_o       (err_flags),
@@ -183,8 +187,11 @@ module tb_ingress;
 
   // SAMPLE DATA
   // A fixed function of frame, chirp, channel and index, with an offset per
-  // channel for the DC sums and the odd full-scale value.
+  // channel for the DC sums and the odd full-scale value. This function and the
+  // item builders stay out of line, because Verilator otherwise inlines them at
+  // every chirp of every scenario and the model took half an hour to compile.
   function automatic logic [31:0] sample_of(int frame, int chirp, int x, int n);
+    /*verilator no_inline_task*/
     int unsigned h;
     logic signed [15:0] i;
     logic signed [15:0] q;
@@ -215,6 +222,7 @@ module tb_ingress;
   int    data_frame = 0;  // frame id used in the sample function
 
   function automatic item_t idle_item();
+    /*verilator no_inline_task*/
     item_t it;
     it = '0;
     return it;
@@ -222,6 +230,7 @@ module tb_ingress;
 
   function automatic item_t beat_item(int p, int frame, int chirp, int n, bit fs, bit cs, int tx,
                                       bit last);
+    /*verilator no_inline_task*/
     item_t it;
     it.valid = 1'b1;
     for (int c = 0; c < 4; c++) begin
@@ -245,6 +254,7 @@ module tb_ingress;
   } chirp_shape_t;
 
   function automatic chirp_shape_t normal_shape(int n);
+    /*verilator no_inline_task*/
     chirp_shape_t s;
     s.beats = n;
     s.tlast = 1'b1;
@@ -559,6 +569,7 @@ module tb_ingress;
             mframe_t  mf;
             request_t r;
             r = requests[model_requests++];
+            note_request();
             mf.num = -1;
             if (r.grant) begin
               mf.num = stub_model_grants;
@@ -594,6 +605,8 @@ module tb_ingress;
         else if (mports[p].state == 2) begin
           mports[p].excess = 1'b1;
           raise(mports[p].frame, 8);
+          note_late(p, 8);
+          model_excess++;
         end
       end else if (it.valid) begin
         if (mports[p].state == 1 && mports[p].open) begin
@@ -607,6 +620,8 @@ module tb_ingress;
           // After the port's last chirp the flag reaches no chirp of the frame
           if (mports[p].state == 1) mframes[mports[p].frame].long_flag = 1'b1;
           raise(mports[p].frame, 1);
+          if (mports[p].state == 2) note_late(p, 1);
+          model_dropped++;
         end
       end
     end
@@ -655,11 +670,13 @@ module tb_ingress;
 
   task automatic apply_reset(int cycles);
     if (verbose) $display("cycle %0d: reset, output valid %0b", cycle, beat_valid);
+    check_late_counts();
     tvalid <= '0;
     rst_n  <= 1'b0;
     model_reset();
     slot_busy <= '0;
     repeat (cycles) @(posedge clk);
+    restart_late_counts();
     rst_n <= 1'b1;
   endtask
 
@@ -669,6 +686,7 @@ module tb_ingress;
       item_t items[NUM_PORTS];
       bit any = 1'b0;
       if (reset_at.exists(items_driven)) apply_reset(reset_at[items_driven]);
+      sample_probe(items_driven);
       if (inject_at.exists(items_driven)) begin
         ecc_inject <= inject_at[items_driven];
         model_inject = inject_at[items_driven];
@@ -693,6 +711,7 @@ module tb_ingress;
       end
       model_cycle(items);
       @(posedge clk);
+      stamp_inputs(longint'(cycle));
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (items[p].valid && !tready[p]) fail("TREADY low out of reset");
       end
@@ -1801,6 +1820,8 @@ module tb_ingress;
     drive_all();
   endtask
 
+`include "dv/unit/ingress/tb_ingress_gone.svh"
+
   // MAIN
   initial begin
     string scenario;
@@ -1836,11 +1857,21 @@ module tb_ingress;
       "ddm": run_ddm();
       "ddm_ports": run_ddm_ports();
       "late": run_late();
+      "gone_abort": run_gone_abort();
+      "gone_raise": run_gone_raise();
+      "gone_entries": run_gone_entries();
+      "gone_start_flags": run_gone_start_flags();
+      "gone_second_request": run_gone_second_request();
+      "gone_two_grants": run_gone_two_grants();
+      "late_stream": run_late_stream();
       default: $fatal(1, "TEST FAILED unknown scenario %s", scenario);
     endcase
 
     // Drain
     repeat (6 * period) @(posedge clk);
+    check_late_events();
+    check_late_counts();
+    check_gone_steps();
     check_frames();
     check_ecc();
     check_late();

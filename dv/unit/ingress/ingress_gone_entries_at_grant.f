@@ -1,0 +1,3 @@
+// plusargs: +scenario=gone_entries
+--top-module tb_ingress
+dv/unit/ingress/tb_ingress.sv

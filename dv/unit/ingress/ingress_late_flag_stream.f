@@ -1,0 +1,3 @@
+// plusargs: +scenario=late_stream
+--top-module tb_ingress
+dv/unit/ingress/tb_ingress.sv
