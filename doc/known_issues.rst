@@ -14,7 +14,7 @@ Features not built
 Failing tests
 -------------
 
-- ``ingress_gone_entries_at_grant`` and ``ingress_late_flag_stream`` fail on the saturation counts on the RTL of commit 37d59f3, while all their late-flag checks pass. In both, port 0 (and in the second also port 1) starts the next frame while the other ports still finish frame F, and completes it, one chirp, before F ends. F's ``frame_end_sat_o`` and ``sat_count_o`` then hold the next frame's counts for the channels of those ports and F's own counts for the others. In ``ingress_late_flag_stream`` ``ADC_SAT[0]`` to ``ADC_SAT[7]`` read 3, 3, 8, 3, 4, 4, 5 and 2, the next frame's counts, against F's 10, 9, 6, 8, 5, 6, 13 and 8, and the total is 98 against 131. The specification gives every frame its own counts. In ``ingress_skew`` the leading ports are still inside the next frame when the first one ends, and its counts are right.
+- ``ingress_gone_entries_at_grant`` and ``ingress_late_flag_stream`` (ingress unit tests) fail on the saturation counts, while all their late-flag checks pass. In both, port 0 (in the second also port 1) completes frame F, then starts the next frame and completes it, one chirp long, while the other ports still finish F. F's ``frame_end_sat_o`` and ``sat_count_o`` then hold the next frame's counts for the channels of those ports and F's own counts for the others, because ingress keeps one final count per port (``port_final_q`` and ``ch_final_q`` in ``sgr_ingress_frame``, taken when the port completes a frame), not per frame. In ``ingress_late_flag_stream`` ``ADC_SAT[0]`` to ``ADC_SAT[7]`` read 3, 3, 8, 3, 4, 4, 5 and 2, the next frame's counts, against F's 10, 9, 6, 8, 5, 6, 13 and 8, and the total is 98 against 131. A port can complete the next frame before F ends only if that frame has one chirp: its second chirp needs the half of F's last chirp, which is released only when F has ended on every port. The profile check refuses ``l_log2`` below 5, so the smallest frame has 32 chirps and the block cannot reach this, while the unit testbench, which takes its frame profiles from a model of the sequencer, can. In ``ingress_skew`` the leading ports are still inside the next frame when F ends, and its counts are right.
 
 Targets missed or not measured
 ------------------------------
