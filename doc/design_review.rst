@@ -623,7 +623,7 @@ A granted frame must lock its table banks from the cycle after its first frame-s
 Ingress flags of a frame that has lost its slot
 -----------------------------------------------
 
-A port that has completed frame F stays with F until its own next frame-start beat, while the other ports may already have started frame H in F's slot. Ingress named its late flags (stray beats and excess chirp starts) by slot alone, so they went into H's header and H's abort report. Ingress now keeps a bit per port that marks its frame as gone from its slot, and control takes the marked events into ``ERR_STATUS`` alone. A reviewer who saw only the requirements and the architecture with this change worked a late flag one cycle before, in and after the grant cycle, a flag waiting while the other entries are sent, two grants of one slot while the port is still with F, a port whose frame-start beat meets the grant, a second request one cycle behind a grant, an abort of H around F's late flags, both slots busy, and reset. Fourteen cases came out right. Five findings were shown, and a read of every slot-named event in the RTL found one more fault, the last row.
+A port that has completed frame F stays with F until its own next frame-start beat, while the other ports may already have started frame H in F's slot. Ingress named its late flags (stray beats and excess chirp starts) by slot alone, so they went into H's header and H's abort report. Ingress now keeps a bit per port that marks its frame as gone from its slot, and control takes the marked events into ``ERR_STATUS`` alone. A reviewer who saw only the requirements and the architecture with this change worked a late flag one cycle before, in and after the grant cycle, a flag waiting while the other entries are sent, two grants of one slot while the port is still with F, a port whose frame-start beat meets the grant, a second request one cycle behind a grant, an abort of H around F's late flags, both slots busy, and reset. Fifteen cases came out right. Five findings were shown, and a read of every slot-named event in the RTL found one more fault, the last row.
 
 .. list-table:: Findings on late ingress flags
    :header-rows: 1
@@ -636,11 +636,11 @@ A port that has completed frame F stays with F until its own next frame-start be
    * - A port entering the granted frame in its old slot would have its bit set and cleared in one cycle, and the document did not say which wins, or which frame a flag raised with the frame-start beat belongs to.
      - high
      - The architecture states that the same slot is never granted in two consecutive cycles, so the entry cycle never sets the bit, that a port entering in the grant cycle is taken with the slot it enters, and that the bit marks only stray beats and excess chirp starts, which never come with a frame-start beat. Flags raised with a frame-start beat travel with their chirp, as before. The RTL asserts that no port enters a granted slot's new frame in the grant cycle.
-     - UNIT_ENTRY
+     - Unit test ``ingress_gone_frame_start_flags``: a wrong transmit slot on a port's first chirp with its frame-start beat in stage C from the grant cycle to three cycles after it, and for a port joining while its old slot is granted from two cycles before to the grant cycle, and a short last chirp closed by that frame start. The flags must travel with the chirp and never leave as error events. It passes with and without the fix of the last row.
    * - A refused frame start left the port's frame and bit unstated, so its beats could have been read as late flags of F.
      - medium
      - The architecture states that a port that enters a refused frame, or waits after an abort, raises no flags until its next frame-start beat, because its beats are discarded. This was already the RTL's behaviour and did not change.
-     - UNIT_REFUSED
+     - No new test sends stray beats or chirp starts after a refused frame start.
    * - A chirp-buffer double error in a late chirp of an aborted frame, read after the slot was granted again, would flag the new frame.
      - low
      - No change. The error travels in the chirp's descriptor to the cube writer, which takes a range bin only when its frame is the frame of its slot and that frame is not aborted, as the architecture's front-end section states.
@@ -652,8 +652,8 @@ A port that has completed frame F stays with F until its own next frame-start be
    * - The grant-cycle rules depended on an unstated delay between ingress and control.
      - low
      - The architecture states that ingress's error events reach control in the cycle in which they leave ingress, with no register between, and that whatever ingress still holds for the slot in the grant cycle and does not send then leaves marked.
-     - Unit test ``ingress_late_flags_slot_reuse`` (an entry still waiting at a grant is moved to the marked entry), control unit test ``ctrl_status_only_event``. UNIT_GRANT
+     - Unit test ``ingress_late_flags_slot_reuse`` (an entry still waiting at a grant is moved to the marked entry), control unit test ``ctrl_status_only_event``. Unit tests ``ingress_gone_flag_timing`` (one port's flag reaching the framers from three cycles before the grant to six after, and two ports' flags from two before to one after) and ``ingress_gone_entries_at_grant`` (three waiting entries at 16 offsets around the grant). The second is a known failure on its saturation counts, with its late-flag checks passing.
    * - An abort names a slot. After the slot's grant to H, an abort of H also reset a port still with F, so its later stray beats and excess chirp starts were neither counted nor flagged.
      - medium
      - A port whose bit is set is not killed by an abort of its slot, and keeps counting and flagging F until its next frame start. The architecture and specification state this.
-     - Top-level ``late_flags_after_abort`` (fails before the fix with ``DROPPED_BEATS`` and ``EXCESS_CHIRPS`` at 0 and no flag in ``ERR_STATUS``). UNIT_ABORT
+     - Top-level ``late_flags_after_abort`` (fails before the fix with ``DROPPED_BEATS`` and ``EXCESS_CHIRPS`` at 0 and no flag in ``ERR_STATUS``). Unit tests ``ingress_gone_abort`` (H aborted by an early start and by an overflow, with the late flags before and after the abort), ``ingress_gone_two_grants`` (slot 0 granted to H and then to J while the port is still with F) and ``ingress_gone_second_request``, all three failing before the fix.
