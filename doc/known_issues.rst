@@ -53,6 +53,7 @@ Verification gaps
 - ``enable_race`` times the release of a slot only for a header's B response, in slot 0 for the last cycle that leaves the frame refused and in slot 1 for the first that has it granted. A ``+slot_shift`` probe, not kept as a test, gave the same two outcomes in the other slot. The release of an aborted frame's slot by its last cube write's B response takes the same five cycles in the RTL (read from the memory port, cube writer and sequencer, not simulated), and no test times it or holds back an erroring B response for a read error before a release.
 - Chirp-buffer overflow aborts depend on timing, and the reference model takes them as an input instead of predicting them.
 - Of the twelve mutant rows drawn from the new repair, CFAR, control, Doppler and tile buffer code, three survived their tests. One is waived as equivalent with its reason in ``dv/mutants/survivors.txt`` (a zero written to a register that is already zero). A second, a read past the end of a 40-bit base, left the table when the base registers got their own 8-bit high field, which removed its line. The third (row 33, the repair lookahead queue's top entry) is proved equivalent in ``make formal`` by a SymbiYosys miter of the original and the mutated module, not by eqy or mcy as the requirements name. An eqy run could not close it, because the proof needs the fact that every queue slot above the count is empty, which eqy gives no place to state, and the merged partition holds the whole queue. The miter assumes that both copies start from the same state in the registers that have no reset.
+- Of the eight mutant rows on the late-flag logic of ingress and control, row 125 survives and is listed as open. It drops a ``chirp_long`` that waits for the granted slot in the grant cycle instead of marking it. ``ingress_gone_entries_at_grant`` sets up that case, but it is a known failure, and its saturation errors stop the run before its late-flag checks. Row 120 is killed by an assertion (``no_entry_into_granted_slot``), not by a checked output. The mutant runner builds top-level tests with the test step's flags, because a top-level model built with its fast flags wrote an empty ``axi_writes.txt`` and failed the checker on unmutated RTL. The cause of that was not found, and no row names a top-level test.
 - Of the 114 mutant rows, 10 survive every test because no input can tell them apart from the design, and are proved equivalent in ``make formal`` instead: row 33 by a SymbiYosys miter, rows 44, 48, 54, 65, 79, 84, 105 and 108 by eqy, and row 45 (the FFT stage's scale register) by PDR on an eight-point lane only, because PDR had not converged after seven minutes on a 16-point lane. Larger lanes rest on a written timing argument, and that proof compares a shadow register that loads as the mutant does with the lane's own rather than two copies of the module. Two rows (35 and 82) are waived with their reasons in ``dv/mutants/survivors.txt``. Row 109, which reads the staged double-error flag from past the end of its three-cycle delay line, is killed by ``cube_writer_compress_ecc``, whose last frame has its only double error in a staged word that the first block after an idle gap reads. The eqy runs prove every bit of a net in one partition (``join *``). With a partition per bit they ran thousands of solver calls, and in single runs on the same shared machine the eight eqy proofs took 1,429 CPU s against 388 s now, row 105 753 s against 216 s and row 108 480 s against 131 s. Row 105 is the longest proof of the step, 263 s in the ``make formal`` run below. The mutant runner finds each row by line number and old text, so an edit that moves a line makes its row fail as gone until the table follows.
 - The nine DDM mutant rows (111 to 119) are each killed by a DDM unit test of ``make test``. Row 115, which lets a second result into a plane-buffer bank that the compute read of the same cycle uses, stops on the plane buffers' ``one_access`` assertion before any data check. A probe built without assertions, not kept, showed ``doppler_ddm`` also failing it on the folded power of frame 2.
 - The top-level tests of ``make coverage_compress`` reach block exponents up to 6 in the cube writer's encoder and up to 8 in the Doppler writer's, with no clip in either. The cube writer stops at 6 because every range FFT output of their scenes lies within -4,128 to 4,063, the range of exponent 6. Exponents 7 to 9 and the clip of the cube writer are reached only by its unit tests, and exponent 9 and the clip of the Doppler writer only by ``doppler_bfp_clip``. ``make coverage_compress`` counts a point hit at either level.
