@@ -124,11 +124,11 @@ Only figures that a make target measured are listed.
 | RTL line and branch coverage, whole suite, and the test plan's cover points | 90% of lines and branches in every unit, every cover point hit | 143 tests of `make test` and `make regress` (the known failure `size_change_1024` skipped): block 99.1% of lines and 96.7% of branches, every unit at 90% or more (lowest ingress at 91.3% of branches and the point-cloud writer at 94.8%); 149 of 149 cover points hit; 3,621 s wall on four cores, 11,572 CPU s | `make coverage` |
 | RTL line and branch coverage of the compression code, and its cover points | 90% of lines and branches in every unit, every cover point hit | met: 79 tests (70 unit tests of the codec, cube writer, Doppler engine, angle engine, control and point-cloud writer, and the top-level `e2e_small`, `e2e_compress` in three builds, the four `compress_` tests and `two_targets_60db`) all passing, with `chirp_timing_compress`, a known failure, left out. Lines and branches: codec 98.8% and 98.0%, cube writer with tile buffer and block staging 100.0% and 98.2%, Doppler engine 100.0% and 98.1%, angle engine 99.7% and 99.0%, control 99.4% and 97.1%, point-cloud writer 97.3% and 94.5%. By file: `sgr_bfp_enc` 98.4% and 97.4%, `sgr_bfp_dec` and `sgr_cube_stage` 100% of both, `sgr_tile_buffer` 100.0% and 99.4%, `sgr_doppler_fill` 100.0% and 99.2%, `sgr_doppler_planes` 100.0% and 94.9%, `sgr_doppler_writer` 100% of both, `sgr_angle_gather` 99.2% and 99.3%. 31 of 31 compression cover points hit. 46 min wall on four cores (two jobs) of a shared machine and 2,618 CPU s, and 14 min more for the nine top-level tests, which ran again after the angle phase of the overlap points was redefined. Ran on the RTL before the cube writer was split into two files and before the last Doppler fill and writer changes | `make coverage_compress` (`dv/coverage_compress.txt`) |
 | RTL line and branch coverage of the DDM code, and its DDM cover points | 90% of lines and branches in every unit that DDM changed, every cover point hit | met: 82 tests all passing (the DDM unit tests, every unit test of control and ingress, and the 25 top-level DDM tests but the two chirp-timing runs). Lines and branches: control 98.8% and 95.4%, ingress 97.9% and 90.3%, cube writer 98.7% and 94.3%, Doppler engine 97.7% and 96.0%, CFAR 100.0% and 99.8%, angle engine 99.6% and 99.1%, point-cloud writer 97.4% and 94.7%. 45 of 45 DDM cover points hit (every `M`, every `q*` at `M = 16`, a tie, the ambiguity flag, a disabled transmitter, the fold wrap in CFAR, DDM and TDM frames overlapping in control, Doppler engine, CFAR and angle engine). 37.7 min wall on two jobs of a shared machine, 3,319 CPU s | `make coverage_ddm` (`dv/coverage_ddm.txt`) |
-| mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | 113 rows: 101 killed, 10 proved equivalent in `make formal`, 2 waived, all in the last `make mutants-ci`; the codec has 4 rows, all killed. Row 106 (`in_ready_o = 1'b1;` in the cube writer) left the table because the input register took its line | `make ci` (`make mutants-ci`) |
-| CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | under 90 minutes, not within 60: 85 min 29 s and 10,210 CPU s, passing, on the tree with the cube writer's bank stage, the split Doppler compute part and the VD reference model (lint 35 s, test 3,752 s with 244 passed and 0 failed, elab 88 s beside formal 546 s, mutants 794 s with 101 killed, 10 proved and 2 waived), from a clean clone with an empty HOME and a cold compiler cache on an otherwise idle machine. The release 1.2 tree took 102 min 20 s on a loaded machine before the eqy proofs of the mutant rows took whole nets, the long runs started first and the cube writer's watchdog was halved | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
+| mutant rows, every unit and shared module | at least four per unit, each killed by a CI test or proved equivalent, at most two waived | missed by one row: 121 rows, 108 killed, 10 proved equivalent in `make formal`, 2 waived and 1 open (row 125 on the late-flag logic of ingress, which no passing test reaches, see Known issues), all in the last `make mutants-ci`; the codec has 4 rows, all killed. Row 106 (`in_ready_o = 1'b1;` in the cube writer) left the table because the input register took its line | `make ci` (`make mutants-ci`) |
+| CI on a two-core machine | within 60 minutes (about 30 aimed at), never past 90 | under 90 minutes, not within 60, on the tree before the late-flag mend, and not timed on two cores since (an estimated 3 minutes more, see Known issues): 85 min 29 s and 10,210 CPU s, passing, on the tree with the cube writer's bank stage, the split Doppler compute part and the VD reference model (lint 35 s, test 3,752 s with 244 passed and 0 failed, elab 88 s beside formal 546 s, mutants 794 s with 101 killed, 10 proved and 2 waived), from a clean clone with an empty HOME and a cold compiler cache on an otherwise idle machine. The release 1.2 tree took 102 min 20 s on a loaded machine before the eqy proofs of the mutant rows took whole nets, the long runs started first and the cube writer's watchdog was halved | `.ci/run` under `taskset -c 0,1`, with `/usr/bin/time` |
 | macros in the default build | a count a floorplan can place | 304 with compression (272 in release 1.0, and 28 `fakeram_256x128` of block staging and 4 more `fakeregfile_64x64` of the split snapshot buffer); not known to place: with the 336 macros of the earlier RTL alone on a 1,200 x 1,200 um core, the macro placer ran 58 minutes without a result and was stopped | `make macros`, `make macro_place MACRO_PLACE_NETLIST=macros` |
 
-The figures of `make test` and `make ci` come from the current RTL: `.ci/run` on it passed with 257 tests passed and 0 failed, and 101 mutant rows killed, 10 proved and 2 waived, in 69 min wall on three cores beside layout runs, not a timed two-core run (lint 42 s, test 3,207 s, elab 59 s beside formal 350 s, mutants 531 s). The others come from the RTL that their row names, or else from the release 1.0 RTL, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. The DDM release runs ran on the release 1.2 RTL before the plane buffers' error-injection fix, which changes only the word that an armed injection goes into. Everything not measured is listed in Known issues.
+The figures of `make test` and `make ci` come from the current RTL: `.ci/run` on it passed with 269 tests passed, 0 failed and 2 known failures skipped, and 108 mutant rows killed, 10 proved, 2 waived and 1 open, in 35 min 40 s wall on eight cores of an otherwise idle machine, not a timed two-core run (lint 25 s, test 1,342 s, elab 32 s beside formal 281 s, mutants 488 s, about 12,100 CPU s). The others come from the RTL that their row names, or else from the release 1.0 RTL, except these. The whole-block `make synth` (three hours) and `make gates_reset` ran on the RTL before the region-check change. The unit netlists in `make gates` and `make gates_pair` other than the angle engine's and the Doppler parts' were synthesized from earlier RTL, ingress and control among them. `make coverage` ran on the RTL and suite before the chirp-buffer tests and the ingress change. The DDM release runs ran on the release 1.2 RTL before the plane buffers' error-injection fix, which changes only the word that an armed injection goes into. Everything not measured is listed in Known issues.
 
 ## Releases
 
