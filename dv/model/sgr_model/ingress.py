@@ -137,7 +137,6 @@ class IngressFrame:
     status: str = "open"  # open, complete, aborted, refused
     re: np.ndarray = None  # (chirp, rx, sample), zero filled
     im: np.ndarray = None
-    errors: int = 0
     adc_sat: np.ndarray = None  # saturated samples per receive channel
     short_chirps: set = field(default_factory=set)
     slot_error_chirps: set = field(default_factory=set)
@@ -166,11 +165,16 @@ class IngressFrame:
         missing = np.flatnonzero(~done)
         return int(missing[0]) if len(missing) else len(done)
 
+    @property
+    def errors(self):
+        """Every flag of the frame, late ones included."""
+        return self.errors_before(None)
+
     def errors_before(self, cycle):
-        """Flags of the frame, leaving out late flags raised in or after the given cycle."""
+        """Flags of the frame, leaving out late flags raised in or after the given cycle (None keeps all)."""
         errors = self.own_errors
         for when, flag in self.late_flags:
-            if when < cycle:
+            if cycle is None or when < cycle:
                 errors |= flag
         return errors
 
@@ -233,7 +237,6 @@ def frame_ingress(beats, build, sequencer, overflow_aborts=()):
 
     def flag(frame, p, name, cycle):
         mask = error_mask(name)
-        frame.errors |= mask
         if p in frame.finished:
             frame.late_flags.append((cycle, mask))
         else:
